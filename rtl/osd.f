@@ -1,0 +1,13 @@
+rtl/osd_pkg.sv
+rtl/osd_frame_pkg.sv
+rtl/osd_rst_sync.sv
+rtl/osd_tr.sv
+rtl/osd_mimo.sv
+rtl/osd_cpr.sv
+rtl/osd_demap.sv
+rtl/osd_lane.sv
+rtl/osd_upd.sv
+rtl/osd_acq.sv
+rtl/osd_ctx.sv
+rtl/osd_regs.sv
+rtl/osd_top.sv
