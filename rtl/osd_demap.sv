@@ -28,6 +28,7 @@ module osd_demap
 
   // Events
   output logic                    sf_closed,
+  output logic                    llr_open,
   output logic                    hdr_miss,
   output logic                    snr_low,
   output logic                    snr_win_done,

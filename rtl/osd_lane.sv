@@ -150,6 +150,7 @@ module osd_lane
     .llr         (llr),
     .sts         (sts),
     .sf_closed   (evt.sf_closed),
+    .llr_open    (evt.llr_open),
     .hdr_miss    (evt.hdr_miss),
     .snr_low     (evt.snr_low),
     .snr_win_done(evt.snr_win_done),

@@ -284,6 +284,7 @@ package osd_pkg;
     logic                    buf_error;    // elastic buffer over or underflow
     logic                    wd_expired;   // input watchdog expired, level
     logic                    sf_closed;    // osd_demap ended a superframe
+    logic                    llr_open;     // a superframe is being sent, level
     logic                    hdr_miss;     // with sf_closed
     logic                    snr_low;      // with sf_closed
     logic                    snr_win_done; // short SNR window ended, one cycle

@@ -1,0 +1,63 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests of osd
+# =============================================================================
+
+SHELL        := /bin/bash
+BUILD        ?= build
+PYTHON       ?= python3
+JOBS         ?= $(shell nproc)
+
+RTL_F        := rtl/osd.f
+RTL_SRC      := $(shell cat $(RTL_F)) rtl/osd_types.svh
+
+VERILATOR    ?= verilator
+VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
+                --x-assign unique --x-initial unique -O2 \
+                -CFLAGS -O2 --build-jobs $(JOBS)
+
+UNITS        := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint elab test test-unit test-py frames $(addprefix unit-,$(UNITS))
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Generated constant tables
+# -----------------------------------------------------------------------------
+frames:
+	$(PYTHON) scripts/gen_frame_tables.py
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module osd_top
+	slang -Irtl -f $(RTL_F) --top osd_top
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Unit testbenches: dv/unit/<unit>/tb_<unit>.sv, extra sources in extra.f
+# -----------------------------------------------------------------------------
+define unit_rule
+$(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRC) $(wildcard dv/unit/$(1)/*)
+	mkdir -p $(BUILD)/unit/$(1)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(1) -f $(RTL_F) \
+	  $$(if $$(wildcard dv/unit/$(1)/extra.f),-f dv/unit/$(1)/extra.f) \
+	  dv/unit/$(1)/tb_$(1).sv --top-module tb_$(1) -o Vtb_$(1) > $(BUILD)/unit/$(1)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
+
+unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
+	cd $(BUILD)/unit/$(1) && ./Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/$(1)/run.log
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+test-unit: $(addprefix unit-,$(UNITS))
+
+test: test-unit
