@@ -63,7 +63,9 @@ section 9.3. An elaboration assertion in ``osd_upd`` checks it.
 
 The ports of ``osd_top`` are listed below. Widths use ``N`` for ``CFG.nsc``
 and ``P`` for ``CFG.p``. Every input is sampled on the rising edge of
-``clk``, and every output is driven from a register.
+``clk``. Every output is driven from a register, except ``prdata``,
+``pready`` and ``pslverr``, which are decoded in the APB access phase so
+that a transfer completes with zero wait states.
 
 .. list-table:: Top-level ports
    :header-rows: 1
@@ -275,8 +277,11 @@ the tag ``osd_pkg::osd_tag_t`` through every later stage.
 
 Units after ``osd_tr`` derive header and pilot lanes from ``beat_idx``
 only. A unit that uses a per-context control field takes it from the active
-set when a beat whose ``cfg_epoch`` differs from the previous beat's enters
-it, so every beat of a superframe is processed with one control set.
+set when a beat with ``sof`` set enters it, and again when a beat whose
+``cfg_epoch`` differs from the previous beat's enters it. A copy made at a
+boundary is complete before the ``sof`` beat reaches the unit after
+``osd_tr``, so every beat of a superframe is processed with one control
+set. ``osd_tr`` itself uses the active set directly.
 
 The superframe counter counts ``osd_tr`` output beats and runs free before
 frame lock. At frame lock it is preset (section 11.3).

@@ -1,0 +1,1 @@
+dv/unit/osd_regs/osd_regs_dpi.c
