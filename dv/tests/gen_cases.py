@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# gen_cases.py : channel stimulus and expected symbols for named cases
+# ==============================================================================
+"""Writes <case>.sc<c>.stim, .sym and .meta for every subcarrier of a build.
+
+The file formats are given in the osd channel stimulus document, section 3.
+Every case is fixed by the seeds in CASES below.
+
+    python3 dv/tests/gen_cases.py --nsc 4 --p 8 --out dv/tests/cases full_mix
+"""
+
+import argparse
+import math
+import pathlib
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import osd_chan  # noqa: E402
+
+RS_HZ = osd_chan.RS_HZ
+SF = osd_chan.SF_SYMBOLS
+Q4 = math.pi / 4
+SINGULAR_JONES = ((1 / math.sqrt(2), 1j / math.sqrt(2)),
+                  (1j / math.sqrt(2), 1 / math.sqrt(2)))
+
+# ------------------------------------------------------------------------------
+# Case list, one entry per subcarrier (entry c % len is used for subcarrier c)
+# ------------------------------------------------------------------------------
+# Each entry gives ChanCfg fields.  Seeds differ per subcarrier, and start
+# symbols put the header at a different beat and lane in every subcarrier.
+CASES = {
+    "awgn_qpsk": dict(superframes=5, subcarriers=[
+        dict(seed=1101, mods=("qpsk",), snr_db=14.0, start_symbol=5000),
+        dict(seed=1102, mods=("qpsk",), snr_db=14.0, start_symbol=1203),
+        dict(seed=1103, mods=("qpsk",), snr_db=14.0, start_symbol=7777),
+        dict(seed=1104, mods=("qpsk",), snr_db=14.0, start_symbol=333),
+    ]),
+    "awgn_16qam": dict(superframes=5, subcarriers=[
+        dict(seed=1201, mods=("16qam",), snr_db=17.0, start_symbol=2101),
+        dict(seed=1202, mods=("16qam",), snr_db=17.0, start_symbol=6502),
+        dict(seed=1203, mods=("16qam",), snr_db=17.0, start_symbol=12),
+        dict(seed=1204, mods=("16qam",), snr_db=17.0, start_symbol=4097),
+    ]),
+    "full_mix": dict(superframes=10, subcarriers=[
+        dict(seed=1301, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=350e6, dgd_symbols=0.5, psp_theta=0.3, psp_phi=0.7,
+             rot_rate=50e3, rot_angle=0.4, rot_place="after", ppm=100.0,
+             timing=0.37, start_symbol=3001),
+        dict(seed=1302, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-210e6, dgd_symbols=0.25, psp_theta=1.1,
+             rot_rate=20e3, rot_angle=1.3, rot_place="before", ppm=-60.0,
+             timing=0.81, start_symbol=7000),
+        dict(seed=1303, mods=("16qam",), snr_db=20.0, linewidth_hz=200e3,
+             freq_hz=120e6, dgd_symbols=0.4, psp_theta=Q4,
+             rot_rate=50e3, rot_angle=2.2, rot_place="after", ppm=30.0,
+             timing=0.12, start_symbol=519),
+        dict(seed=1304, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=-350e6, dgd_symbols=0.5, psp_theta=0.6,
+             rot_rate=50e3, rot_angle=0.9, rot_place="before", ppm=-100.0,
+             timing=0.55, start_symbol=8100),
+    ]),
+    "edge_rs8": dict(superframes=6, subcarriers=[
+        dict(seed=1401, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=RS_HZ / 8, start_symbol=4444),
+        dict(seed=1402, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=-RS_HZ / 8, start_symbol=100),
+    ]),
+    "pol_singular": dict(superframes=6, subcarriers=[
+        dict(seed=1501, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             jones=SINGULAR_JONES, start_symbol=2500),
+        dict(seed=1502, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             jones=SINGULAR_JONES, start_symbol=6000),
+    ]),
+    "dgd_half": dict(superframes=6, subcarriers=[
+        dict(seed=1601, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             dgd_symbols=0.5, psp_theta=Q4, timing=0.5, start_symbol=900),
+        dict(seed=1602, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             dgd_symbols=0.5, psp_theta=Q4, timing=0.0, start_symbol=5555),
+    ]),
+    "rot50k_after_dgd": dict(superframes=6, subcarriers=[
+        dict(seed=1701, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
+             rot_rate=50e3, rot_place="after", start_symbol=1700),
+        dict(seed=1702, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-100e6, dgd_symbols=0.5, psp_theta=1.0,
+             rot_rate=-50e3, rot_place="after", start_symbol=3900),
+    ]),
+    "rot50k_before_dgd": dict(superframes=6, subcarriers=[
+        dict(seed=1801, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
+             rot_rate=50e3, rot_place="before", start_symbol=1700),
+    ]),
+    "mod_change": dict(superframes=8, subcarriers=[
+        dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
+                              "16qam"), snr_db=18.0, linewidth_hz=200e3,
+             start_symbol=0),
+    ]),
+}
+
+
+def case_cfg(name, sc, superframes=None):
+    case = CASES[name]
+    fields = dict(case["subcarriers"][sc % len(case["subcarriers"])])
+    if sc >= len(case["subcarriers"]):
+        fields["seed"] += 100 * sc
+    frames = superframes or case["superframes"]
+    fields["n_symbols"] = frames * SF
+    return osd_chan.ChanCfg(**fields)
+
+
+def write_case(name, nsc, p, out, superframes=None):
+    out.mkdir(parents=True, exist_ok=True)
+    for sc in range(nsc):
+        cfg = case_cfg(name, sc, superframes)
+        stim = osd_chan.make_stimulus(cfg, p)
+        stem = str(out / f"{name}.sc{sc}")
+        osd_chan.write_stim(stem + ".stim", stim)
+        osd_chan.write_symbols(stem + ".sym", stim["chan"]["frame"])
+        meta = dict(case=name, subcarrier=sc, p=p, nsc=nsc,
+                    cycles=stim["valid"].size, beats=int(stim["valid"].sum()),
+                    symbols=cfg.n_symbols, gain=f"{stim['gain']:.6f}",
+                    rolloff=osd_chan.ROLLOFF)
+        for key, value in vars(cfg).items():
+            if key == "mods":
+                value = ",".join(value)
+            elif key == "jones" and value is not None:
+                value = ";".join(f"{complex(v):.6f}" for row in value for v in row)
+            meta[key] = value
+        osd_chan.write_meta(stem + ".meta", meta)
+        print(f"{stem}.stim  cycles {meta['cycles']}  beats {meta['beats']}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("cases", nargs="*", help="case names (default: all)")
+    parser.add_argument("--nsc", type=int, default=4)
+    parser.add_argument("--p", type=int, default=8, choices=(2, 4, 8))
+    parser.add_argument("--out", type=pathlib.Path, default=ROOT / "dv" / "tests" / "cases")
+    parser.add_argument("--superframes", type=int, default=None)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(CASES))
+        return 0
+    for name in args.cases or CASES:
+        if name not in CASES:
+            parser.error(f"unknown case {name}")
+        write_case(name, args.nsc, args.p, args.out, args.superframes)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
