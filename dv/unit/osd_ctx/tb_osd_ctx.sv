@@ -1,0 +1,928 @@
+// =============================================================================
+// tb_osd_ctx.sv : scheduler and lock state machine unit test
+// =============================================================================
+
+import osd_pkg::*;
+
+// -----------------------------------------------------------------------------
+// Scheduler reference model
+// -----------------------------------------------------------------------------
+class osd_ctx_sched_model #(
+    int unsigned NSC  = 4,
+    int unsigned SC   = 16,
+    int unsigned LEAD = 4
+);
+
+  typedef struct {
+    bit          valid;
+    bit          reserved;
+    bit          cleared;
+    int unsigned owner;
+  } pend_t;
+
+  int unsigned slot;
+  int unsigned cyc;
+  bit          tbl_reserved     [ 16];
+  int unsigned tbl_ctx          [ 16];
+  int unsigned cap              [NSC];
+  int unsigned spare            [NSC];
+  int unsigned ptr;
+  pend_t       pend             [ 16];
+
+  // expected outputs of the current cycle
+  osd_sched_t  exp_sched;
+  bit          exp_take;
+  bit          exp_tick;
+
+  // statistics
+  int unsigned n_reserved;
+  int unsigned n_spare;
+  int unsigned n_idle_decisions;
+  int unsigned n_killed;
+  int unsigned n_recheck_idle;
+
+  function new();
+    slot = 0;
+    cyc  = 0;
+    ptr  = 0;
+    for (int s = 0; s < 16; s++) begin
+      tbl_reserved[s] = (s % 8) < NSC;
+      tbl_ctx[s]      = s % 8;
+      pend[s]         = '{default: 0};
+    end
+    for (int c = 0; c < NSC; c++) begin
+      cap[c]   = 8;
+      spare[c] = 0;
+    end
+  endfunction
+
+  static function bit acquiring(osd_lock_e st);
+    return st inside {LOCK_CMA, LOCK_FOE, LOCK_SYNC};
+  endfunction
+
+  static function bit served(osd_lock_e st);
+    return st inside {LOCK_CMA, LOCK_FOE, LOCK_SYNC, LOCK_TRACK};
+  endfunction
+
+  // One cycle: expected outputs from the state and inputs, then the update
+  function void step(osd_lock_e state[NSC], bit clear[NSC], osd_glb_cfg_t glb);
+    int unsigned n;
+    bit          res;
+    int unsigned rctx;
+    int unsigned use_cap  [NSC];
+    int unsigned use_spare[NSC];
+    bit          dvalid;
+    int unsigned dctx;
+    bit          zero;
+
+    exp_sched = '0;
+    exp_take  = (cyc == SC - 1) && (slot == 15 - LEAD);
+    exp_tick  = (cyc == 0) && (slot == 0);
+
+    if (cyc == 0) begin
+      n    = (slot + LEAD) % 16;
+      zero = (n == 0);
+      res  = tbl_reserved[n];
+      rctx = tbl_ctx[n];
+      foreach (use_cap[c]) begin
+        use_cap[c]   = cap[c];
+        use_spare[c] = spare[c];
+      end
+      if (zero) begin
+        res  = glb.slot_table[0].reserved;
+        rctx = glb.slot_table[0].ctx;
+        foreach (use_cap[c]) begin
+          use_cap[c]   = glb.cap[c];
+          use_spare[c] = 0;
+        end
+      end
+      dvalid = 0;
+      dctx   = 0;
+      if (res) begin
+        dvalid = (rctx < NSC) && served(state[rctx]);
+        dctx   = dvalid ? rctx : 0;
+      end else begin
+        for (int k = 0; k < NSC; k++) begin
+          int unsigned c;
+          c = (ptr + k) % NSC;
+          if (!dvalid && acquiring(state[c]) && (use_spare[c] < use_cap[c])) begin
+            dvalid = 1;
+            dctx   = c;
+          end
+        end
+      end
+
+      // recheck of the slot starting
+      exp_sched.slot_start = 1'b1;
+      exp_sched.slot_idx   = slot[3:0];
+      exp_sched.next_valid = dvalid;
+      exp_sched.next_ctx   = dctx[1:0];
+      if (pend[slot].valid && !pend[slot].cleared && (pend[slot].reserved ? served(
+              state[pend[slot].owner]
+          ) : acquiring(
+              state[pend[slot].owner]
+          ))) begin
+        exp_sched.now_valid = 1'b1;
+        exp_sched.now_ctx   = pend[slot].owner[1:0];
+      end else if (pend[slot].valid) begin
+        n_recheck_idle++;
+      end
+
+      // update of the decision state
+      if (zero) begin
+        for (int s = 0; s < 16; s++) begin
+          tbl_reserved[s] = glb.slot_table[s].reserved;
+          tbl_ctx[s]      = glb.slot_table[s].ctx;
+        end
+      end
+      foreach (cap[c]) begin
+        cap[c]   = use_cap[c];
+        spare[c] = use_spare[c];
+      end
+      if (res && dvalid) n_reserved++;
+      if (!dvalid) n_idle_decisions++;
+      if (!res && dvalid) begin
+        n_spare++;
+        spare[dctx]++;
+        ptr = (dctx + 1) % NSC;
+      end
+    end
+
+    // pending entries: clear marks, then the new decision
+    for (int s = 0; s < 16; s++) begin
+      if (pend[s].valid && clear[pend[s].owner] && !pend[s].cleared) begin
+        pend[s].cleared = 1;
+        n_killed++;
+      end
+    end
+    if (cyc == 0) begin
+      n = (slot + LEAD) % 16;
+      pend[n].valid    = dvalid;
+      pend[n].reserved = res;
+      pend[n].cleared  = 0;
+      pend[n].owner    = dctx;
+    end
+
+    // round counter
+    if (cyc == SC - 1) begin
+      cyc  = 0;
+      slot = (slot + 1) % 16;
+    end else begin
+      cyc++;
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Scheduler bench with random eligibility
+// -----------------------------------------------------------------------------
+module tb_osd_ctx_sched_bench
+  import osd_pkg::*;
+#(
+    parameter osd_cfg_t    CFG    = OSD_CFG_DEFAULT,
+    parameter int unsigned CYCLES = 20000,
+    parameter int unsigned SEED   = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int unsigned NSC = CFG.nsc;
+
+  logic                   rst_n;
+  osd_glb_cfg_t           glb_cfg;
+  osd_lock_e    [NSC-1:0] state;
+  logic         [NSC-1:0] clear;
+  osd_sched_t             sched;
+  logic                   table_take;
+  logic                   round_tick;
+
+  osd_ctx_sched #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .glb_cfg   (glb_cfg),
+      .state     (state),
+      .clear     (clear),
+      .sched     (sched),
+      .table_take(table_take),
+      .round_tick(round_tick)
+  );
+
+  osd_ctx_sched_model #(
+      .NSC (CFG.nsc),
+      .SC  (CFG.slot_cycles),
+      .LEAD(CFG.lead)
+  ) model;
+
+  function automatic osd_glb_cfg_t default_glb();
+    osd_glb_cfg_t g;
+    g = '0;
+    for (int s = 0; s < 16; s++) begin
+      g.slot_table[s].reserved = (s % 8) < NSC;
+      g.slot_table[s].ctx      = 2'(s % 8);
+    end
+    for (int c = 0; c < MAX_NSC; c++) begin
+      g.cap[c] = 5'd8;
+    end
+    return g;
+  endfunction
+
+  osd_lock_e st_arr[NSC];
+  bit        cl_arr[NSC];
+  int        rng;
+
+  initial begin
+    done    = 1'b0;
+    errors  = 0;
+    rng     = $urandom(SEED);
+    rst_n   = 1'b0;
+    glb_cfg = default_glb();
+    state   = '0;
+    clear   = '0;
+    model   = new();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int t = 0; t < CYCLES; t++) begin
+      if (t > 0) @(negedge clk);
+
+      // random eligibility: occasional state changes and clears
+      for (int c = 0; c < NSC; c++) begin
+        clear[c] = ($urandom_range(0, 199) == 0);
+        if (clear[c]) begin
+          state[c] = LOCK_OFF;
+        end else if ($urandom_range(0, 39) == 0) begin
+          state[c] = osd_lock_e'($urandom_range(0, 5));
+        end
+      end
+
+      // random table and caps, sometimes
+      if ($urandom_range(0, 999) == 0) begin
+        for (int s = 0; s < 16; s++) begin
+          glb_cfg.slot_table[s].reserved = ($urandom_range(0, 2) == 0);
+          glb_cfg.slot_table[s].ctx      = 2'($urandom_range(0, 3));
+        end
+        for (int c = 0; c < MAX_NSC; c++) begin
+          glb_cfg.cap[c] = 5'($urandom_range(0, 16));
+        end
+      end else if ($urandom_range(0, 1999) == 0) begin
+        glb_cfg = default_glb();
+      end
+
+      #1;
+      for (int c = 0; c < NSC; c++) begin
+        st_arr[c] = state[c];
+        cl_arr[c] = clear[c];
+      end
+      model.step(st_arr, cl_arr, glb_cfg);
+      if (sched !== model.exp_sched || table_take !== model.exp_take ||
+          round_tick !== model.exp_tick) begin
+        errors++;
+        if (errors < 10) begin
+          $display("sched mismatch nsc=%0d t=%0d: dut %p take %b tick %b, model %p take %b tick %b",
+                   NSC, t, sched, table_take, round_tick, model.exp_sched, model.exp_take,
+                   model.exp_tick);
+        end
+      end
+    end
+    $display(
+        "sched bench nsc=%0d sc=%0d lead=%0d: reserved %0d spare %0d idle %0d killed %0d recheck-idle %0d errors %0d",
+        NSC, CFG.slot_cycles, CFG.lead, model.n_reserved, model.n_spare, model.n_idle_decisions,
+        model.n_killed, model.n_recheck_idle, errors);
+    if (model.n_spare == 0 || model.n_reserved == 0 || model.n_killed == 0 || model.n_recheck_idle == 0) begin
+      errors++;
+      $display("sched bench nsc=%0d: a scheduler case was never exercised", NSC);
+    end
+    done = 1'b1;
+  end
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Lock state machine reference model, one context
+// -----------------------------------------------------------------------------
+class osd_ctx_fsm_model;
+
+  int unsigned        ctx;
+
+  osd_lock_e          state;
+  bit                 en_prev;
+  bit                 pend;
+  bit                 clear;
+  bit                 cma_entry;
+  bit                 win_start;
+  bit                 init;
+  bit                 orth;
+  bit                 apply;
+  bit          [31:0] freq;
+  bit                 foe_req;
+  bit                 sing_check;
+  bit                 sing_wait;
+  int unsigned        settle;
+  bit                 foe_got;
+  bit                 edge_flag;
+  bit                 edge_used;
+  int unsigned        rde;
+  int unsigned        dd;
+  int unsigned        miss;
+  bit                 framed;
+  bit                 win_run;
+  int unsigned        hdr_run;
+  int unsigned        snr_run;
+  int unsigned        acq;
+  int unsigned        k;
+  longint             boff;
+  int unsigned        lock_count;
+  int unsigned        lol_count;
+  int unsigned        attempts;
+  int unsigned        failures;
+  bit          [31:0] foe_word;
+
+  int unsigned        visits     [6];
+
+  function new(int unsigned c);
+    ctx = c;
+    reset_all();
+    foe_word = 0;
+  endfunction
+
+  function void reset_all();
+    state = LOCK_OFF;
+    {en_prev, pend, clear, cma_entry, win_start, init, orth, apply, foe_req, sing_check,
+     sing_wait, foe_got, edge_flag, edge_used, framed, win_run} = '0;
+    freq = 0;
+    settle = 0;
+    rde = 0;
+    dd = 0;
+    miss = 0;
+    hdr_run = 0;
+    snr_run = 0;
+    acq = 0;
+    k = 0;
+    boff = 0;
+    lock_count = 0;
+    lol_count = 0;
+    attempts = 0;
+    failures = 0;
+  endfunction
+
+  static function int unsigned sat(int unsigned v, int unsigned limit);
+    return (v > limit) ? limit : v;
+  endfunction
+
+  function osd_mode_e mode(osd_ctx_cfg_t cfg);
+    case (state)
+      LOCK_CMA, LOCK_FOE: return MODE_CMA;
+      LOCK_SYNC: return (cfg.mod16 && rde < cfg.rde_updates) ? MODE_RDE : MODE_DD;
+      LOCK_TRACK: return MODE_DD;
+      default: return MODE_IDLE;
+    endcase
+  endfunction
+
+  function void expect_out(osd_ctx_cfg_t cfg, output osd_ctx_ctl_t ctl, output osd_cmd_t cmd,
+                           output osd_ctx_cnt_t cnt);
+    ctl = '0;
+    ctl.state = state;
+    ctl.mode = mode(cfg);
+    ctl.clear = clear;
+    ctl.cma_entry = cma_entry;
+    ctl.snr_win_start = win_start;
+    cmd = '0;
+    cmd.init = init;
+    cmd.orth = orth;
+    cmd.apply_freq = apply;
+    cmd.freq = freq;
+    cnt.lock_count = 16'(lock_count);
+    cnt.lol_count = 16'(lol_count);
+    cnt.attempts = 16'(attempts);
+    cnt.failures = 16'(failures);
+  endfunction
+
+  function void step(osd_glb_cfg_t glb, osd_ctx_cfg_t cfg, bit reset_req, bit tick,
+                     osd_lane_evt_t evt, osd_upd_rpt_t rpt, osd_foe_rsp_t rsp, osd_sync_t sync,
+                     bit hdr_sf_miss, bit sing_done, bit sing_flag);
+    bit          creq;
+    bit          pnow;
+    bit          issue;
+    bit          go_cma;
+    bit          go_fail;
+    bit          go_track;
+    bit          expire;
+    int unsigned run_limit;
+    osd_mode_e   md;
+    osd_lock_e   st;
+
+    bit          clr_now;
+    clr_now = clear;
+    visits[state]++;
+    md = mode(cfg);
+    creq = reset_req || (en_prev && !cfg.enable && state != LOCK_OFF);
+    pnow = pend || creq;
+    issue = pnow && !evt.llr_open;
+    go_cma = 0;
+    go_fail = 0;
+    go_track = 0;
+    run_limit = (cfg.miss_limit == 0) ? 1 : cfg.miss_limit;
+    expire = tick && (state inside {LOCK_CMA, LOCK_FOE, LOCK_SYNC}) &&
+        (sat(acq + 1, 65535) >= glb.acq_window);
+
+    // pulses last one cycle
+    cma_entry = 0;
+    win_start = 0;
+    init = 0;
+    orth = 0;
+    apply = 0;
+    sing_check = 0;
+    st = state;
+
+    if (issue) begin
+      bit [31:0] keep;
+      keep = foe_word;
+      reset_all();
+      foe_word = keep;
+      en_prev = cfg.enable;
+      clear = 1;
+      return;
+    end
+    pend  = pnow;
+    clear = 0;
+
+    case (st)
+      LOCK_OFF: if (cfg.enable && (!en_prev || clr_now) && !pnow) go_cma = 1;
+      LOCK_CMA: begin
+        if (expire) go_fail = 1;
+        else if (sing_wait) begin
+          if (sing_done) begin
+            sing_wait = 0;
+            if (sing_flag) begin
+              orth   = 1;
+              settle = 0;
+            end else begin
+              state   = LOCK_FOE;
+              foe_req = 1;
+              foe_got = 0;
+            end
+          end
+        end else if (rpt.slot_done) begin
+          if (rpt.err_energy < cfg.cma_thresh) begin
+            settle = sat(settle + rpt.updates, 8191);
+            if (settle >= cfg.cma_updates) begin
+              sing_check = 1;
+              sing_wait  = 1;
+            end
+          end else settle = 0;
+        end
+      end
+      LOCK_FOE: begin
+        if (expire) go_fail = 1;
+        else if (!foe_got) begin
+          if (rsp.valid && rsp.ctx == ctx) begin
+            foe_req = 0;
+            if (rsp.ok) begin
+              foe_got = 1;
+              apply = 1;
+              freq = rsp.freq;
+              foe_word = rsp.freq;
+              edge_flag = rsp.at_edge;
+            end else go_fail = 1;
+          end
+        end else if (rpt.freq_done) begin
+          state = LOCK_SYNC;
+          rde = 0;
+          dd = 0;
+          miss = 0;
+          framed = 0;
+          win_run = 0;
+        end
+      end
+      LOCK_SYNC: begin
+        if (expire) go_fail = 1;
+        else begin
+          bit fr;
+          int unsigned dd_now;
+          fr = framed;
+          dd_now = dd;
+          if (rpt.slot_done) begin
+            if (md == MODE_RDE) rde = sat(rde + rpt.updates, 8191);
+            else dd = sat(dd + rpt.updates, 8191);
+          end
+          if (sync.valid) framed = 1;
+          if (!fr && hdr_sf_miss) begin
+            if (edge_flag && !edge_used) begin
+              apply = 1;
+              freq = foe_word[31] ? foe_word + 32'h2000_0000 : foe_word - 32'h2000_0000;
+              foe_word = freq;
+              edge_used = 1;
+              miss = 0;
+            end else if (miss >= 1) go_fail = 1;
+            else miss++;
+          end
+          if (win_run) begin
+            if (evt.snr_win_done) begin
+              if (evt.snr_win_pass) go_track = 1;
+              else win_start = 1;
+            end
+          end else if (fr && md == MODE_DD && dd_now >= cfg.dd_updates) begin
+            win_start = 1;
+            win_run   = 1;
+          end
+          if (go_fail) go_track = 0;
+        end
+      end
+      LOCK_TRACK: begin
+        bit lol;
+        int unsigned hn;
+        int unsigned sn;
+        hn = evt.hdr_miss ? hdr_run + 1 : 0;
+        sn = evt.snr_low ? snr_run + 1 : 0;
+        lol = evt.buf_error || evt.wd_expired ||
+              (evt.sf_closed && (hn >= run_limit || sn >= run_limit));
+        if (evt.sf_closed) begin
+          hdr_run = hn % 16;
+          snr_run = sn % 16;
+        end
+        if (lol) begin
+          lol_count = sat(lol_count + 1, 65535);
+          go_cma = 1;
+        end
+      end
+      LOCK_BACKOFF: begin
+        if (tick) begin
+          if (boff <= 1) go_cma = 1;
+          else boff--;
+        end
+      end
+      default:  ;
+    endcase
+
+    if (tick) acq = sat(acq + 1, 65535);
+    if (go_fail) begin
+      state = LOCK_BACKOFF;
+      foe_req = 0;
+      sing_wait = 0;
+      win_start = 0;
+      apply = 0;
+      sing_check = 0;
+      k = (k >= glb.backoff_limit) ? glb.backoff_limit : k + 1;
+      boff = longint'(glb.backoff_base) << k;
+      failures = sat(failures + 1, 65535);
+    end else if (go_track) begin
+      state = LOCK_TRACK;
+      win_start = 0;
+      win_run = 0;
+      k = 0;
+      hdr_run = 0;
+      snr_run = 0;
+      lock_count = sat(lock_count + 1, 65535);
+    end else if (go_cma) begin
+      state = LOCK_CMA;
+      cma_entry = 1;
+      init = 1;
+      settle = 0;
+      sing_wait = 0;
+      foe_req = 0;
+      foe_got = 0;
+      edge_flag = 0;
+      edge_used = 0;
+      framed = 0;
+      win_run = 0;
+      acq = 0;
+      attempts = sat(attempts + 1, 65535);
+    end
+    en_prev = cfg.enable;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Lock state machine bench, reactive random stimulus
+// -----------------------------------------------------------------------------
+module tb_osd_ctx_fsm_bench
+  import osd_pkg::*;
+#(
+    parameter osd_cfg_t    CFG    = OSD_CFG_DEFAULT,
+    parameter int unsigned CYCLES = 200000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int unsigned NSC = CFG.nsc;
+  localparam int unsigned ROUND = 16 * CFG.slot_cycles;
+
+  logic                               rst_n;
+  osd_glb_cfg_t                       glb_cfg;
+  osd_ctx_cfg_t  [NSC-1:0]            ctx_cfg;
+  logic          [NSC-1:0]            reset_req;
+  logic                               table_take;
+  osd_lane_evt_t [NSC-1:0]            evt;
+  osd_upd_rpt_t  [NSC-1:0]            rpt;
+  osd_foe_rsp_t                       foe_rsp;
+  osd_sync_t     [NSC-1:0]            sync;
+  logic          [NSC-1:0]            hdr_sf_miss;
+  logic          [NSC-1:0]            sing_done;
+  logic          [NSC-1:0]            sing_flag;
+  osd_ctx_ctl_t  [NSC-1:0]            ctl;
+  osd_sched_t                         sched;
+  osd_cmd_t      [NSC-1:0]            cmd;
+  logic          [NSC-1:0]            foe_req;
+  logic          [NSC-1:0]            sing_check;
+  osd_ctx_cnt_t  [NSC-1:0]            cnt;
+  logic          [NSC-1:0][NCO_W-1:0] foe_word;
+
+  osd_ctx #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .glb_cfg    (glb_cfg),
+      .ctx_cfg    (ctx_cfg),
+      .reset_req  (reset_req),
+      .table_take (table_take),
+      .evt        (evt),
+      .rpt        (rpt),
+      .foe_rsp    (foe_rsp),
+      .sync       (sync),
+      .hdr_sf_miss(hdr_sf_miss),
+      .sing_done  (sing_done),
+      .sing_flag  (sing_flag),
+      .ctl        (ctl),
+      .sched      (sched),
+      .cmd        (cmd),
+      .foe_req    (foe_req),
+      .sing_check (sing_check),
+      .cnt        (cnt),
+      .foe_word   (foe_word)
+  );
+
+  osd_ctx_fsm_model model[NSC];
+
+  // pending reactive responses, cycles to go (0 = none)
+  int sing_wait[NSC];
+  int freq_wait[NSC];
+  int win_wait[NSC];
+  int foe_wait;
+  int foe_ctx;
+  int n_track;
+  int n_lol;
+  int n_fail;
+  int n_clear;
+  int n_edge;
+
+  initial begin
+    osd_ctx_ctl_t e_ctl;
+    osd_cmd_t     e_cmd;
+    osd_ctx_cnt_t e_cnt;
+    longint       cyc;
+
+    done                                      = 1'b0;
+    errors                                    = 0;
+    rst_n                                     = 1'b0;
+    glb_cfg                                   = '0;
+    ctx_cfg                                   = '0;
+    reset_req                                 = '0;
+    evt                                       = '0;
+    rpt                                       = '0;
+    foe_rsp                                   = '0;
+    sync                                      = '0;
+    hdr_sf_miss                               = '0;
+    sing_done                                 = '0;
+    sing_flag                                 = '0;
+    foe_wait                                  = 0;
+    foe_ctx                                   = 0;
+    {n_track, n_lol, n_fail, n_clear, n_edge} = '0;
+    for (int c = 0; c < NSC; c++) begin
+      model[c]     = new(c);
+      sing_wait[c] = 0;
+      freq_wait[c] = 0;
+      win_wait[c]  = 0;
+    end
+    glb_cfg.acq_window    = 16'd12;
+    glb_cfg.backoff_base  = 8'd1;
+    glb_cfg.backoff_limit = 4'd2;
+    for (int c = 0; c < NSC; c++) begin
+      ctx_cfg[c].mod16       = c[0];
+      ctx_cfg[c].cma_thresh  = 16'd100;
+      ctx_cfg[c].cma_updates = 12'd30;
+      ctx_cfg[c].rde_updates = 12'd20;
+      ctx_cfg[c].dd_updates  = 12'd20;
+      ctx_cfg[c].miss_limit  = 4'(c);
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cyc   = 0;
+
+    for (int t = 0; t < CYCLES; t++) begin
+      if (t > 0) @(negedge clk);
+
+      // responses and events of this cycle
+      foe_rsp     = '0;
+      reset_req   = '0;
+      hdr_sf_miss = '0;
+      sing_done   = '0;
+      sing_flag   = '0;
+      for (int c = 0; c < NSC; c++) begin
+        rpt[c]              = '0;
+        sync[c]             = '0;
+        evt[c].sf_closed    = 1'b0;
+        evt[c].hdr_miss     = 1'b0;
+        evt[c].snr_low      = 1'b0;
+        evt[c].snr_win_done = 1'b0;
+        evt[c].snr_win_pass = 1'b0;
+        evt[c].buf_error    = 1'b0;
+
+        if ($urandom_range(0, 5999) == 0) ctx_cfg[c].enable = !ctx_cfg[c].enable;
+        if (t < 50 && c != NSC - 1) ctx_cfg[c].enable = 1'b1;
+        if ($urandom_range(0, 2999) == 0) reset_req[c] = 1'b1;
+        if ($urandom_range(0, 49) == 0) evt[c].llr_open = !evt[c].llr_open;
+        if ($urandom_range(0, 19999) == 0) evt[c].wd_expired = !evt[c].wd_expired;
+        if (evt[c].wd_expired && $urandom_range(0, 99) == 0) evt[c].wd_expired = 1'b0;
+        if ($urandom_range(0, 9999) == 0) evt[c].buf_error = 1'b1;
+        if ($urandom_range(0, 7) == 0) begin
+          rpt[c].slot_done  = 1'b1;
+          rpt[c].updates    = 8'($urandom_range(0, 16));
+          rpt[c].err_energy = 24'($urandom_range(0, 130));
+        end
+        if ($urandom_range(0, 149) == 0) sync[c].valid = 1'b1;
+        if ($urandom_range(0, 199) == 0) hdr_sf_miss[c] = 1'b1;
+        if ($urandom_range(0, 59) == 0) begin
+          evt[c].sf_closed = 1'b1;
+          evt[c].hdr_miss  = ($urandom_range(0, 2) == 0);
+          evt[c].snr_low   = ($urandom_range(0, 2) == 0);
+        end
+
+        // reactive answers
+        if (sing_check[c]) sing_wait[c] = $urandom_range(1, 6);
+        else if (sing_wait[c] > 0 && --sing_wait[c] == 0) begin
+          sing_done[c] = 1'b1;
+          sing_flag[c] = ($urandom_range(0, 3) == 0);
+        end
+        if (cmd[c].apply_freq) freq_wait[c] = $urandom_range(1, 12);
+        else if (freq_wait[c] > 0 && --freq_wait[c] == 0) rpt[c].freq_done = 1'b1;
+        if (ctl[c].snr_win_start) win_wait[c] = $urandom_range(2, 12);
+        else if (win_wait[c] > 0 && --win_wait[c] == 0) begin
+          evt[c].snr_win_done = 1'b1;
+          evt[c].snr_win_pass = ($urandom_range(0, 1) == 0);
+        end
+      end
+
+      // one estimator, one service at a time
+      if (foe_wait == 0) begin
+        for (int k = 0; k < NSC; k++) begin
+          int c;
+          c = (foe_ctx + 1 + k) % NSC;
+          if (foe_wait == 0 && foe_req[c]) begin
+            foe_ctx  = c;
+            foe_wait = $urandom_range(2, 30);
+          end
+        end
+      end else if (--foe_wait == 0) begin
+        foe_rsp.valid   = 1'b1;
+        foe_rsp.ctx     = 2'(foe_ctx);
+        foe_rsp.ok      = ($urandom_range(0, 4) != 0);
+        foe_rsp.at_edge = ($urandom_range(0, 2) == 0);
+        foe_rsp.freq    = $urandom;
+        if (foe_rsp.at_edge) n_edge++;
+      end
+      if (!foe_rsp.valid && $urandom_range(0, 499) == 0) begin
+        foe_rsp.valid = 1'b1;
+        foe_rsp.ctx   = 2'($urandom_range(0, NSC - 1));
+        foe_rsp.ok    = 1'b1;
+        foe_rsp.freq  = $urandom;
+      end
+
+      #1;
+      for (int c = 0; c < NSC; c++) begin
+        model[c].expect_out(ctx_cfg[c], e_ctl, e_cmd, e_cnt);
+        if (ctl[c] !== e_ctl || cmd[c] !== e_cmd || cnt[c] !== e_cnt ||
+            foe_req[c] !== model[c].foe_req || sing_check[c] !== model[c].sing_check ||
+            foe_word[c] !== model[c].foe_word) begin
+          errors++;
+          if (errors < 10) begin
+            $display(
+                "fsm mismatch ctx %0d t=%0d: dut ctl %p cmd.apply %b foe_req %b sing %b cnt %p", c,
+                t, ctl[c], cmd[c].apply_freq, foe_req[c], sing_check[c], cnt[c]);
+            $display(
+                "                           model ctl %p cmd.apply %b foe_req %b sing %b cnt %p",
+                e_ctl, e_cmd.apply_freq, model[c].foe_req, model[c].sing_check, e_cnt);
+          end
+        end
+        if (ctl[c].state == LOCK_TRACK && model[c].state != LOCK_TRACK) n_track++;
+        if (ctl[c].clear) n_clear++;
+        model[c].step(glb_cfg, ctx_cfg[c], reset_req[c], (cyc % ROUND) == 0, evt[c], rpt[c],
+                      foe_rsp, sync[c], hdr_sf_miss[c], sing_done[c], sing_flag[c]);
+      end
+      cyc++;
+    end
+
+    for (int c = 0; c < NSC; c++) begin
+      $display(
+          "fsm bench ctx %0d: visits off %0d cma %0d foe %0d sync %0d track %0d backoff %0d, locks %0d lol %0d attempts %0d failures %0d",
+          c, model[c].visits[0], model[c].visits[1], model[c].visits[2], model[c].visits[3],
+          model[c].visits[4], model[c].visits[5], model[c].lock_count, model[c].lol_count,
+          model[c].attempts, model[c].failures);
+      for (int s = 0; s < 6; s++) begin
+        if (model[c].visits[s] == 0) begin
+          errors++;
+          $display("fsm bench ctx %0d: state %0d never visited", c, s);
+        end
+      end
+    end
+    $display("fsm bench: clears %0d edge responses %0d errors %0d", n_clear, n_edge, errors);
+    done = 1'b1;
+  end
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Top
+// -----------------------------------------------------------------------------
+module tb_osd_ctx;
+  import osd_pkg::*;
+
+  localparam osd_cfg_t CFG_A = '{nsc: 4, p: 8, ntaps: 11, slot_cycles: 2, lead: 3};
+  localparam osd_cfg_t CFG_B = '{nsc: 3, p: 2, ntaps: 7, slot_cycles: 1, lead: 15};
+  localparam osd_cfg_t CFG_C = '{nsc: 1, p: 4, ntaps: 7, slot_cycles: 3, lead: 1};
+  localparam osd_cfg_t CFG_D = '{nsc: 2, p: 4, ntaps: 7, slot_cycles: 5, lead: 4};
+  localparam osd_cfg_t CFG_F = '{nsc: 4, p: 8, ntaps: 11, slot_cycles: 1, lead: 4};
+
+  logic       clk;
+  logic [4:0] done;
+  int         errors[5];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tb_osd_ctx_sched_bench #(
+      .CFG(CFG_A),
+      .CYCLES(60000),
+      .SEED(1)
+  ) u_sched_a (
+      .clk   (clk),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  tb_osd_ctx_sched_bench #(
+      .CFG(CFG_B),
+      .CYCLES(60000),
+      .SEED(2)
+  ) u_sched_b (
+      .clk   (clk),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  tb_osd_ctx_sched_bench #(
+      .CFG(CFG_C),
+      .CYCLES(60000),
+      .SEED(3)
+  ) u_sched_c (
+      .clk   (clk),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
+  tb_osd_ctx_sched_bench #(
+      .CFG(CFG_D),
+      .CYCLES(60000),
+      .SEED(4)
+  ) u_sched_d (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  tb_osd_ctx_fsm_bench #(
+      .CFG(CFG_F),
+      .CYCLES(300000)
+  ) u_fsm (
+      .clk   (clk),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  // cycle watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $fatal(1, "tb_osd_ctx: timeout");
+  end
+
+  initial begin
+    int total;
+    wait (&done);
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total != 0) begin
+      $fatal(1, "tb_osd_ctx: %0d errors", total);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
