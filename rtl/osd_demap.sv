@@ -5,36 +5,603 @@
 module osd_demap
   import osd_pkg::*;
 #(
-  parameter osd_cfg_t CFG        = OSD_CFG_DEFAULT,
-  parameter type      cpr_beat_t = logic,
-  parameter type      llr_axis_t = logic,
-  parameter type      sts_axis_t = logic
+    parameter osd_cfg_t CFG        = OSD_CFG_DEFAULT,
+    parameter type      cpr_beat_t = logic,
+    parameter type      llr_axis_t = logic,
+    parameter type      sts_axis_t = logic
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    // rst_n also gates the assertions, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
-  input  osd_ctx_cfg_t            ctx_cfg,
-  input  osd_ctx_ctl_t            ctl,
-  input  osd_ctx_cnt_t            cnt,
-  input  logic                    buf_error,
-  input  logic                    wd_expired,
+    // Only the demapper fields of the control set are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input osd_ctx_cfg_t ctx_cfg,
+    input osd_ctx_ctl_t ctl,
+    input osd_ctx_cnt_t cnt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         buf_error,
+    input logic         wd_expired,
 
-  // Beats
-  input  cpr_beat_t               cpr_beat,
+    // Beats, the hard quadrants before the swap are for the header search
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cpr_beat_t cpr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Streams
-  output llr_axis_t               llr,
-  output sts_axis_t               sts,
+    // Streams
+    output llr_axis_t llr,
+    output sts_axis_t sts,
 
-  // Events
-  output logic                    sf_closed,
-  output logic                    llr_open,
-  output logic                    hdr_miss,
-  output logic                    snr_low,
-  output logic                    snr_win_done,
-  output logic                    snr_win_pass,
-  output logic signed [SNR_W-1:0] snr,
-  output logic [CNT_W-1:0]        slip_count
+    // Events
+    output logic                    sf_closed,
+    output logic                    llr_open,
+    output logic                    hdr_miss,
+    output logic                    snr_low,
+    output logic                    snr_win_done,
+    output logic                    snr_win_pass,
+    output logic signed [SNR_W-1:0] snr,
+    output logic        [CNT_W-1:0] slip_count
 );
+
+  localparam int unsigned P = CFG.p;
+  localparam int unsigned LAST_BEAT = SF_SYMBOLS / P - 1;
+  localparam int unsigned HDR_BEATS = HDR_SYMBOLS / P;
+  localparam int unsigned PILOT_BEATS = PILOT_SPACING / P;
+  localparam int unsigned WIN_SYMBOLS = 1024;
+  localparam int unsigned WIN_W = 11;
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned SYM_E_W = 2 * SYM_W - 1;
+  localparam int unsigned PAIR_E_W = SYM_E_W + 2;
+  localparam int unsigned BEAT_E_W = SYM_E_W + 5;
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned HDR_CNT_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        mod16;
+    logic [7:0]  llr_scale;
+    logic [15:0] snr_thresh;
+    logic [7:0]  hdr_thresh;
+  } dm_cfg_t;
+
+  typedef struct packed {
+    logic         valid;
+    logic         sof;
+    logic         last;
+    logic         track;
+    logic         framed;
+    logic         slip;
+    logic         win;
+    logic         win_first;
+    logic         win_last;
+    dm_cfg_t      cfg;
+    logic [P-1:0] payload;
+  } meta_t;
+
+  typedef logic [P-1:0][1:0][3:0][LLR_W-1:0] llr_data_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: control set, payload lanes, header matches, window
+  // ---------------------------------------------------------------------------
+  dm_cfg_t                    cfg_q;
+  logic                       cfg_valid_q;
+  logic                       epoch_q;
+  dm_cfg_t                    cfg_use;
+  logic                       in_valid;
+  logic                       take;
+  logic    [    P-1:0]        payload;
+  logic    [      1:0][P-1:0] hdr_match;
+  logic                       win_open_q;
+  logic                       win_fresh_q;
+  logic    [WIN_W-1:0]        win_count_q;
+  logic    [  WIN_W:0]        win_count_next;
+  logic                       in_win;
+  meta_t                      meta_in;
+
+  assign in_valid = cpr_beat.valid && !ctl.clear;
+  assign take     = in_valid && (!cfg_valid_q || cpr_beat.tag.sof || (cpr_beat.tag.cfg_epoch != epoch_q));
+
+  always_comb begin
+    cfg_use = cfg_q;
+    if (take) begin
+      cfg_use.mod16      = ctx_cfg.mod16;
+      cfg_use.llr_scale  = ctx_cfg.llr_scale;
+      cfg_use.snr_thresh = ctx_cfg.snr_thresh;
+      cfg_use.hdr_thresh = ctx_cfg.hdr_thresh;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q       <= '0;
+      cfg_valid_q <= 1'b0;
+      epoch_q     <= 1'b0;
+    end else if (ctl.clear) begin
+      cfg_valid_q <= 1'b0;
+    end else if (take) begin
+      cfg_q       <= cfg_use;
+      cfg_valid_q <= 1'b1;
+      epoch_q     <= cpr_beat.tag.cfg_epoch;
+    end
+  end
+
+  // Payload lanes and header matches
+  always_comb begin
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [           5:0] hdr_idx;
+    beat = cpr_beat.tag.beat_idx;
+    for (int j = 0; j < P; j++) begin
+      payload[j] = 1'b1;
+      if (32'(beat) < HDR_BEATS) begin
+        payload[j] = 1'b0;
+      end else if ((j == 0) && ((32'(beat) % PILOT_BEATS) == 0)) begin
+        payload[j] = 1'b0;
+      end
+      hdr_idx = 6'(32'(beat) * P + j);
+      hdr_match[0][j] = (32'(beat) < HDR_BEATS) &&
+                        ({cpr_beat.x[j].re[SYM_W-1], cpr_beat.x[j].im[SYM_W-1]} ==
+                         osd_frame_pkg::HDR_X[hdr_idx]);
+      hdr_match[1][j] = (32'(beat) < HDR_BEATS) &&
+                        ({cpr_beat.y[j].re[SYM_W-1], cpr_beat.y[j].im[SYM_W-1]} ==
+                         osd_frame_pkg::HDR_Y[hdr_idx]);
+    end
+  end
+
+  // Short window
+  assign in_win         = in_valid && win_open_q && cpr_beat.tag.framed;
+  assign win_count_next = (WIN_W + 1)'(win_count_q) + (WIN_W + 1)'($countones(payload));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_open_q  <= 1'b0;
+      win_fresh_q <= 1'b0;
+      win_count_q <= '0;
+    end else if (ctl.clear) begin
+      win_open_q  <= 1'b0;
+      win_fresh_q <= 1'b0;
+      win_count_q <= '0;
+    end else if (in_win) begin
+      win_fresh_q <= 1'b0;
+      win_count_q <= win_count_next[WIN_W-1:0];
+      if (32'(win_count_next) >= WIN_SYMBOLS) begin
+        win_open_q  <= 1'b0;
+        win_count_q <= '0;
+      end
+    end else if (ctl.snr_win_start && !win_open_q) begin
+      win_open_q  <= 1'b1;
+      win_fresh_q <= 1'b1;
+      win_count_q <= '0;
+    end
+  end
+
+  always_comb begin
+    meta_in           = '0;
+    meta_in.valid     = in_valid;
+    meta_in.sof       = cpr_beat.tag.sof;
+    meta_in.last      = 32'(cpr_beat.tag.beat_idx) == LAST_BEAT;
+    meta_in.track     = cpr_beat.tag.track;
+    meta_in.framed    = cpr_beat.tag.framed;
+    meta_in.slip      = cpr_beat.slip;
+    meta_in.win       = in_win;
+    meta_in.win_first = in_win && win_fresh_q;
+    meta_in.win_last  = in_win && (32'(win_count_next) >= WIN_SYMBOLS);
+    meta_in.cfg       = cfg_use;
+    meta_in.payload   = payload;
+  end
+
+  // Slip counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_count <= '0;
+    end else if (ctl.clear || (ctl.state == LOCK_OFF)) begin
+      slip_count <= '0;
+    end else if (in_valid && cpr_beat.slip && (slip_count != '1)) begin
+      slip_count <= slip_count + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat control pipeline
+  // ---------------------------------------------------------------------------
+  meta_t [STAGES:1] meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_q <= '0;
+    end else begin
+      meta_q[1] <= meta_in;
+      for (int k = 2; k <= STAGES; k++) begin
+        meta_q[k] <= meta_q[k-1];
+      end
+      // A clear drops every beat in flight
+      if (ctl.clear) begin
+        for (int k = 1; k <= STAGES; k++) begin
+          meta_q[k].valid <= 1'b0;
+          meta_q[k].win   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 3: per-symbol LLRs and energies
+  // ---------------------------------------------------------------------------
+  logic      [P-1:0][1:0][        4:0] weight;
+  llr_data_t                           llr_s3;
+  logic      [P-1:0][1:0]              sat_s3;
+  logic      [P-1:0][1:0][SYM_E_W-1:0] err_s3;
+
+  for (genvar j = 0; j < P; j++) begin : g_sym
+    for (genvar pol = 0; pol < 2; pol++) begin : g_pol
+      osd_demap_sym #(
+          .CFG(CFG)
+      ) u_sym (
+          .clk       (clk),
+          .sym       ((pol == 0) ? cpr_beat.x[j] : cpr_beat.y[j]),
+          .mod16     (cfg_use.mod16),
+          .scale     (cfg_use.llr_scale),
+          .weight    (weight[j][pol]),
+          .llr       (llr_s3[j][pol]),
+          .sat       (sat_s3[j][pol]),
+          .err_energy(err_s3[j][pol])
+      );
+    end
+  end
+
+  // Header matches and symbol energy, stages 1 and 2
+  logic [          1:0][P-1:0] hdr_match_s1;
+  logic [HDR_CNT_W-1:0]        hdr_count_s2;
+  logic [ WEIGHT_W-1:0]        weight_s2;
+
+  always_ff @(posedge clk) begin
+    hdr_match_s1 <= hdr_match;
+    hdr_count_s2 <= HDR_CNT_W'($countones(hdr_match_s1));
+  end
+
+  always_ff @(posedge clk) begin
+    logic [WEIGHT_W-1:0] sum;
+    sum = '0;
+    for (int j = 0; j < P; j++) begin
+      if (meta_q[1].payload[j]) begin
+        sum = sum + WEIGHT_W'(weight[j][0]) + WEIGHT_W'(weight[j][1]);
+      end
+    end
+    weight_s2 <= sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 and 5: beat error energy, saturation flag
+  // ---------------------------------------------------------------------------
+  logic [      P/2-1:0][PAIR_E_W-1:0] pair_s4;
+  logic [ BEAT_E_W-1:0]               beat_err_s5;
+  logic [HDR_CNT_W-1:0]               hdr_count_s3;
+  logic [HDR_CNT_W-1:0]               hdr_count_s4;
+  logic [HDR_CNT_W-1:0]               hdr_count_s5;
+  logic [ WEIGHT_W-1:0]               weight_s3;
+  logic [ WEIGHT_W-1:0]               weight_s4;
+  logic [ WEIGHT_W-1:0]               weight_s5;
+  logic                               sat_s4;
+  logic                               sat_s5;
+
+  always_ff @(posedge clk) begin
+    logic [P-1:0][SYM_E_W:0] sym_sum;
+    logic                    sat_any;
+    sat_any = 1'b0;
+    for (int j = 0; j < P; j++) begin
+      sym_sum[j] = '0;
+      if (meta_q[3].payload[j]) begin
+        sym_sum[j] = (SYM_E_W + 1)'(err_s3[j][0]) + (SYM_E_W + 1)'(err_s3[j][1]);
+        sat_any    = sat_any || sat_s3[j][0] || sat_s3[j][1];
+      end
+    end
+    for (int k = 0; k < P / 2; k++) begin
+      pair_s4[k] <= PAIR_E_W'(sym_sum[2*k]) + PAIR_E_W'(sym_sum[2*k+1]);
+    end
+    sat_s4       <= sat_any;
+    hdr_count_s3 <= hdr_count_s2;
+    hdr_count_s4 <= hdr_count_s3;
+    weight_s3    <= weight_s2;
+    weight_s4    <= weight_s3;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [BEAT_E_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < P / 2; k++) begin
+      sum = sum + BEAT_E_W'(pair_s4[k]);
+    end
+    beat_err_s5  <= sum;
+    sat_s5       <= sat_s4;
+    hdr_count_s5 <= hdr_count_s4;
+    weight_s5    <= weight_s4;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 6 and 7: accumulators and decibels
+  // ---------------------------------------------------------------------------
+  logic  [    SNR_W-1:0] sf_ee_db;
+  logic  [    SNR_W-1:0] sf_es_db;
+  logic  [    SNR_W-1:0] win_ee_db;
+  logic  [    SNR_W-1:0] win_es_db;
+  logic  [HDR_CNT_W-1:0] hdr_s7;
+  logic  [          7:0] slips_s7;
+  logic                  sat_s7;
+  logic                  framed_s7;
+  logic                  mod16_s7;
+  logic  [         15:0] snr_thr_s7;
+  logic  [          7:0] hdr_thr_s7;
+  logic  [         15:0] win_thr_s7;
+  // Stage 5 and 7 views read only the fields used there
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t                 m5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m5 = meta_q[5];
+
+  osd_demap_acc #(
+      .CFG(CFG)
+  ) u_acc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl.clear),
+      .valid     (m5.valid),
+      .sof       (m5.sof),
+      .framed    (m5.framed),
+      .slip      (m5.slip),
+      .win       (m5.win),
+      .win_first (m5.win_first),
+      .mod16     (m5.cfg.mod16),
+      .snr_thresh(m5.cfg.snr_thresh),
+      .hdr_thresh(m5.cfg.hdr_thresh),
+      .beat_err  (beat_err_s5),
+      .weight    (weight_s5),
+      .hdr_count (hdr_count_s5),
+      .sat       (sat_s5),
+      .sf_ee_db  (sf_ee_db),
+      .sf_es_db  (sf_es_db),
+      .win_ee_db (win_ee_db),
+      .win_es_db (win_es_db),
+      .hdr       (hdr_s7),
+      .slips     (slips_s7),
+      .sat_any   (sat_s7),
+      .sf_framed (framed_s7),
+      .sf_mod16  (mod16_s7),
+      .snr_thr   (snr_thr_s7),
+      .hdr_thr   (hdr_thr_s7),
+      .win_thr   (win_thr_s7)
+  );
+
+  // LLR delay to stage 7
+  llr_data_t [7:4] llr_q;
+
+  always_ff @(posedge clk) begin
+    llr_q[4] <= llr_s3;
+    for (int k = 5; k <= 7; k++) begin
+      llr_q[k] <= llr_q[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: framing and superframe end
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t                   m7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    beat7;
+  logic                    wd_q;
+  logic                    close_evt;
+  logic                    open_q;
+  logic                    open_mod16_q;
+  logic signed [SNR_W-1:0] sf_snr;
+  logic signed [SNR_W-1:0] win_snr;
+
+  logic                    out_valid;
+  logic                    out_last;
+  logic                    out_cut;
+  logic                    out_sent;
+  logic                    open_d;
+  logic                    end_d;
+
+  assign m7        = meta_q[7];
+  assign beat7     = m7.valid && !ctl.clear;
+  assign close_evt = ctl.clear || (wd_expired && !wd_q);
+  assign sf_snr    = $signed(sf_es_db - sf_ee_db);
+  assign win_snr   = $signed(win_es_db - win_ee_db);
+
+  always_comb begin
+    out_valid = 1'b0;
+    out_last  = 1'b0;
+    out_cut   = 1'b0;
+    out_sent  = 1'b0;
+    open_d    = open_q;
+    end_d     = 1'b0;
+    if (open_q && close_evt) begin
+      out_valid = 1'b1;
+      out_last  = 1'b1;
+      out_cut   = 1'b1;
+      open_d    = 1'b0;
+      end_d     = 1'b1;
+    end else if (beat7) begin
+      if (open_q && m7.sof) begin
+        out_valid = 1'b1;
+        out_last  = 1'b1;
+        out_cut   = 1'b1;
+        open_d    = 1'b0;
+        end_d     = 1'b1;
+      end else if (open_q) begin
+        out_valid = 1'b1;
+        out_sent  = 1'b1;
+        out_last  = m7.last;
+        open_d    = !m7.last;
+        end_d     = m7.last;
+      end else if (m7.sof && m7.track && m7.framed) begin
+        out_valid = 1'b1;
+        out_sent  = 1'b1;
+        open_d    = 1'b1;
+      end else begin
+        end_d = m7.last;
+      end
+    end
+  end
+
+  logic                 last8_q;
+  logic                 cut8_q;
+  logic [HDR_CNT_W-1:0] hdr8_q;
+  logic [          7:0] slips8_q;
+  logic                 sat8_q;
+  logic                 framed8_q;
+  logic                 mod168_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_q         <= 1'b0;
+      open_q       <= 1'b0;
+      open_mod16_q <= 1'b0;
+      llr          <= '0;
+      last8_q      <= 1'b0;
+      cut8_q       <= 1'b0;
+      sf_closed    <= 1'b0;
+      hdr_miss     <= 1'b0;
+      snr_low      <= 1'b0;
+      snr          <= '0;
+      snr_win_done <= 1'b0;
+      snr_win_pass <= 1'b0;
+      hdr8_q       <= '0;
+      slips8_q     <= '0;
+      sat8_q       <= 1'b0;
+      framed8_q    <= 1'b0;
+      mod168_q     <= 1'b0;
+    end else begin
+      wd_q   <= wd_expired;
+      open_q <= open_d;
+      if (!open_q && open_d) begin
+        open_mod16_q <= m7.cfg.mod16;
+      end
+
+      llr             <= '0;
+      llr.tvalid      <= out_valid;
+      llr.tlast       <= out_last;
+      llr.tuser.cut   <= out_cut;
+      llr.tuser.mod16 <= out_valid && (out_sent ? m7.cfg.mod16 : open_mod16_q);
+      if (out_sent) begin
+        llr.tdata         <= llr_q[7];
+        llr.tuser.sof     <= m7.sof;
+        llr.tuser.payload <= m7.payload;
+      end
+      last8_q <= out_sent && m7.last;
+      cut8_q <= out_cut;
+
+      sf_closed <= end_d;
+      hdr_miss <= end_d && (hdr_s7 < hdr_thr_s7);
+      snr_low <= end_d && (sf_snr < $signed(snr_thr_s7));
+      if (end_d) begin
+        snr <= sf_snr;
+      end
+      hdr8_q    <= hdr_s7;
+      slips8_q  <= slips_s7;
+      sat8_q    <= sat_s7;
+      framed8_q <= framed_s7;
+      mod168_q  <= mod16_s7;
+
+      snr_win_done <= beat7 && m7.win_last;
+      snr_win_pass <= beat7 && m7.win_last && !(win_snr < $signed(win_thr_s7));
+    end
+  end
+
+  assign llr_open = open_q;
+
+  // ---------------------------------------------------------------------------
+  // Status record
+  // ---------------------------------------------------------------------------
+  logic [15:0] sf_count_q;
+  logic        flag_buf_q;
+  logic        flag_wd_q;
+  logic        report;
+
+  assign report = sf_closed && (ctl.state != LOCK_OFF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts        <= '0;
+      sf_count_q <= '0;
+      flag_buf_q <= 1'b0;
+      flag_wd_q  <= 1'b0;
+    end else begin
+      sts <= '0;
+      if (sf_closed) begin
+        flag_buf_q <= 1'b0;
+        flag_wd_q  <= 1'b0;
+      end else begin
+        flag_buf_q <= flag_buf_q || buf_error;
+        flag_wd_q  <= flag_wd_q || wd_expired;
+      end
+
+      if (ctl.clear || (ctl.state == LOCK_OFF)) begin
+        sf_count_q <= '0;
+      end else if (report) begin
+        sf_count_q <= sf_count_q + 1'b1;
+      end
+
+      if (report) begin
+        sts.tvalid             <= 1'b1;
+        sts.tlast              <= 1'b1;
+        sts.tdata.sf_count     <= sf_count_q + 1'b1;
+        sts.tdata.state        <= ctl.state;
+        sts.tdata.framed       <= framed8_q;
+        sts.tdata.cut          <= cut8_q;
+        sts.tdata.hdr_miss     <= hdr_miss;
+        sts.tdata.mod16        <= mod168_q;
+        sts.tdata.hdr_matches  <= hdr8_q;
+        sts.tdata.snr          <= snr;
+        sts.tdata.slip_count   <= slip_count;
+        sts.tdata.slips        <= slips8_q;
+        sts.tdata.err_flags[0] <= flag_buf_q || buf_error;
+        sts.tdata.err_flags[1] <= flag_wd_q || wd_expired;
+        sts.tdata.err_flags[2] <= sat8_q;
+        sts.tdata.lock_count   <= cnt.lock_count;
+        sts.tdata.lol_count    <= cnt.lol_count;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert ((P == 2) || (P == 4) || (P == 8))
+    else $fatal(1, "P must be 2, 4 or 8");
+  end
+
+  // TLAST only on a superframe's last beat or a closing beat
+  a_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.tvalid && llr.tlast |-> last8_q || llr.tuser.cut);
+
+  // one status beat per superframe ended while not OFF
+  a_status_follows_end :
+  assert property (@(posedge clk) disable iff (!rst_n) sts.tvalid |-> $past(sf_closed));
+
+  a_end_gives_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_closed && (ctl.state != LOCK_OFF) |=> sts.tvalid);
+
+  // no LLR beat outside a sent superframe
+  a_llr_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.tvalid && !llr.tuser.sof |-> $past(
+      open_q
+  ));
+
+  a_llr_open :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.tvalid && !llr.tlast |-> llr_open);
+
+  a_cut_beat_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.tvalid && llr.tuser.cut |-> llr.tlast && (llr.tuser.payload == '0) && (llr.tdata == '0));
+`endif
 
 endmodule

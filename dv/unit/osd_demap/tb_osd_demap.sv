@@ -1,0 +1,788 @@
+// =============================================================================
+// tb_osd_demap.sv : demapper LLR, SNR and framing unit test
+// =============================================================================
+
+import osd_pkg::*;
+
+// -----------------------------------------------------------------------------
+// Reference arithmetic
+// -----------------------------------------------------------------------------
+class osd_demap_ref;
+
+  static function int llr_metric(int x, bit mod16, int b);
+    int a;
+    a = (x < 0) ? -x : x;
+    if (!mod16) return (b < 2) ? 3 * x : 0;
+    if (b < 2) begin
+      if (x > 256) return 2 * x - 256;
+      if (x < -256) return 2 * x + 256;
+      return x;
+    end
+    return a - 256;
+  endfunction
+
+  static function int llr_value(int m, int scale, output bit sat);
+    int v;
+    int r;
+    v = m * scale;
+    if (v >= 0) r = (v + 2048) / 4096;
+    else r = -((-v + 2048) / 4096);
+    sat = (r > 31) || (r < -31);
+    if (r > 31) r = 31;
+    if (r < -31) r = -31;
+    return r;
+  endfunction
+
+  static function int decision(int x, bit mod16);
+    int a;
+    a = (x < 0) ? -x : x;
+    if (!mod16 || a > 256) return (x < 0) ? -384 : 384;
+    return (x < 0) ? -128 : 128;
+  endfunction
+
+  static function int db(longint unsigned v, int bias);
+    int  e;
+    int  f;
+    real et;
+    real mt;
+    if (v == 0) v = 1;
+    e = 0;
+    for (int i = 0; i < 64; i++) if (v[i]) e = i;
+    if (e >= 7) f = int'((v >> (e - 7)) & 127);
+    else f = int'((v << (7 - e)) & 127);
+    et = 256.0 * 10.0 * $log10(2.0) * (e + bias);
+    mt = 256.0 * 10.0 * $log10(1.0 + (f + 0.5) / 128.0);
+    return $rtoi(et + 0.5) + $rtoi(mt + 0.5);
+  endfunction
+
+  static function int snr(longint unsigned es, longint unsigned ee);
+    int d;
+    d = db(es, 14) - db(ee, 0);
+    d = d & 16'hffff;
+    if (d >= 32768) d -= 65536;
+    return d;
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
+// Testbench
+// -----------------------------------------------------------------------------
+module tb_osd_demap_bench #(
+    parameter osd_cfg_t CFG = '{nsc: 1, p: 4, ntaps: 7, slot_cycles: 16, lead: 4}
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int P = CFG.p;
+  localparam int BEATS = 8192 / P;
+  localparam int MAXC = 200000;
+
+  `include "osd_types.svh"
+
+  logic                      rst_n;
+  osd_ctx_cfg_t              ctx_cfg;
+  osd_ctx_ctl_t              ctl;
+  osd_ctx_cnt_t              cnt;
+  logic                      buf_error;
+  logic                      wd_expired;
+  osd_cpr_beat_t             cpr_beat;
+  osd_llr_axis_t             llr;
+  osd_sts_axis_t             sts;
+  logic                      sf_closed;
+  logic                      llr_open;
+  logic                      hdr_miss;
+  logic                      snr_low;
+  logic                      snr_win_done;
+  logic                      snr_win_pass;
+  logic signed   [SNR_W-1:0] snr;
+  logic          [CNT_W-1:0] slip_count;
+
+  osd_demap #(
+      .CFG       (CFG),
+      .cpr_beat_t(osd_cpr_beat_t),
+      .llr_axis_t(osd_llr_axis_t),
+      .sts_axis_t(osd_sts_axis_t)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_cfg     (ctx_cfg),
+      .ctl         (ctl),
+      .cnt         (cnt),
+      .buf_error   (buf_error),
+      .wd_expired  (wd_expired),
+      .cpr_beat    (cpr_beat),
+      .llr         (llr),
+      .sts         (sts),
+      .sf_closed   (sf_closed),
+      .llr_open    (llr_open),
+      .hdr_miss    (hdr_miss),
+      .snr_low     (snr_low),
+      .snr_win_done(snr_win_done),
+      .snr_win_pass(snr_win_pass),
+      .snr         (snr),
+      .slip_count  (slip_count)
+  );
+
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  typedef logic [P-1:0][1:0][3:0][LLR_W-1:0] llr_data_t;
+
+  typedef struct {
+    bit              valid;
+    bit              dropped;
+    bit              sof;
+    bit              last;
+    bit              track;
+    bit              framed;
+    bit              slip;
+    bit              win;
+    bit              win_first;
+    bit              win_last;
+    bit              mod16;
+    int              snr_thr;
+    int              hdr_thr;
+    bit [P-1:0]      payload;
+    llr_data_t       data;
+    longint unsigned ee;
+    longint unsigned es;
+    int              hdr;
+    bit              sat;
+  } beat_t;
+
+  typedef struct {
+    longint unsigned ee;
+    longint unsigned es;
+    int              hdr;
+    int              slips;
+    bit              sat;
+    bit              framed;
+    bit              mod16;
+    int              snr_thr;
+    int              hdr_thr;
+    longint unsigned wee;
+    longint unsigned wes;
+    int              wthr;
+  } acc_t;
+
+  beat_t         arr          [MAXC];
+  acc_t          acc_hist     [MAXC];
+  bit            exp_llr_v    [MAXC];
+  osd_llr_axis_t exp_llr      [MAXC];
+  bit            exp_end      [MAXC];
+  bit            exp_end_cut  [MAXC];
+  bit            exp_end_hmiss[MAXC];
+  bit            exp_end_slow [MAXC];
+  int            exp_end_snr  [MAXC];
+  acc_t          exp_end_acc  [MAXC];
+  bit            exp_win_done [MAXC];
+  bit            exp_win_pass [MAXC];
+  bit            exp_sts_v    [MAXC];
+  bit            exp_open     [MAXC];
+  osd_status_t   exp_sts      [MAXC];
+
+  // stage 0 state
+  bit            m_cfg_valid;
+  bit            m_epoch;
+  bit            m_mod16;
+  int            m_scale;
+  int            m_snr_thr;
+  int            m_hdr_thr;
+  bit            m_win_open;
+  bit            m_win_fresh;
+  int            m_win_count;
+  int            m_slip_count;
+  int            m_slip_vis   [MAXC];
+
+  // stage 8 state
+  bit            m_open;
+  bit            m_open_mod16;
+  bit            m_wd_prev;
+  int            m_snr_reg;
+  int            m_sf_count;
+  bit            m_flag_buf;
+  bit            m_flag_wd;
+  acc_t          m_acc;
+
+  int            n_sent_sf;
+  int            n_beats_sent;
+  int            n_status;
+  int            n_cut;
+  int            n_win;
+  int            n_sat;
+
+  // ---------------------------------------------------------------------------
+  // Model step for cycle k, inputs of cycle k
+  // ---------------------------------------------------------------------------
+  task automatic model_step(int k);
+    beat_t b;
+    bit    clr;
+    bit    close_evt;
+    bit    out_v;
+    bit    out_last;
+    bit    out_cut;
+    bit    out_sent;
+    bit    end_d;
+    beat_t c7;
+    bit    beat7;
+
+    clr = ctl.clear;
+
+    // status of a superframe ending in this cycle
+    if (exp_end[k]) begin
+      if (ctl.state != LOCK_OFF) begin
+        osd_status_t s;
+        m_sf_count     = (m_sf_count + 1) & 16'hffff;
+        s              = '0;
+        s.sf_count     = 16'(m_sf_count);
+        s.state        = ctl.state;
+        s.framed       = exp_end_acc[k].framed;
+        s.cut          = exp_end_cut[k];
+        s.hdr_miss     = exp_end_hmiss[k];
+        s.mod16        = exp_end_acc[k].mod16;
+        s.hdr_matches  = 8'(exp_end_acc[k].hdr);
+        s.snr          = 16'(exp_end_snr[k]);
+        s.slip_count   = 16'(m_slip_vis[k]);
+        s.slips        = 8'(exp_end_acc[k].slips);
+        s.err_flags[0] = m_flag_buf || buf_error;
+        s.err_flags[1] = m_flag_wd || wd_expired;
+        s.err_flags[2] = exp_end_acc[k].sat;
+        s.lock_count   = cnt.lock_count;
+        s.lol_count    = cnt.lol_count;
+        exp_sts_v[k+1] = 1;
+        exp_sts[k+1]   = s;
+      end
+      m_flag_buf = 0;
+      m_flag_wd  = 0;
+    end else begin
+      m_flag_buf = m_flag_buf || buf_error;
+      m_flag_wd  = m_flag_wd || wd_expired;
+    end
+    if (clr || ctl.state == LOCK_OFF) m_sf_count = 0;
+
+    // stage 0
+    b = '{default: 0};
+    b.valid = cpr_beat.valid && !clr;
+    if (b.valid) begin
+      if (!m_cfg_valid || cpr_beat.tag.sof || cpr_beat.tag.cfg_epoch != m_epoch) begin
+        m_cfg_valid = 1;
+        m_epoch     = cpr_beat.tag.cfg_epoch;
+        m_mod16     = ctx_cfg.mod16;
+        m_scale     = ctx_cfg.llr_scale;
+        m_snr_thr   = int'($signed(ctx_cfg.snr_thresh));
+        m_hdr_thr   = ctx_cfg.hdr_thresh;
+      end
+      b.sof     = cpr_beat.tag.sof;
+      b.last    = cpr_beat.tag.beat_idx == BEATS - 1;
+      b.track   = cpr_beat.tag.track;
+      b.framed  = cpr_beat.tag.framed;
+      b.slip    = cpr_beat.slip;
+      b.mod16   = m_mod16;
+      b.snr_thr = m_snr_thr;
+      b.hdr_thr = m_hdr_thr;
+      for (int j = 0; j < P; j++) begin
+        int n;
+        n = cpr_beat.tag.beat_idx * P + j;
+        b.payload[j] = (n >= 64) && (n % 32 != 0);
+        for (int q = 0; q < 2; q++) begin
+          osd_sym_t sy;
+          int xi;
+          int xq;
+          sy = (q == 0) ? cpr_beat.x[j] : cpr_beat.y[j];
+          xi = sy.re;
+          xq = sy.im;
+          for (int l = 0; l < 4; l++) begin
+            bit s;
+            int x;
+            x = (l % 2 == 0) ? xi : xq;
+            b.data[j][q][l] =
+                6'(osd_demap_ref::llr_value(osd_demap_ref::llr_metric(x, m_mod16, l), m_scale, s));
+            if (s && b.payload[j]) b.sat = 1;
+          end
+          if (b.payload[j]) begin
+            int di;
+            int dq;
+            di = osd_demap_ref::decision(xi, m_mod16);
+            dq = osd_demap_ref::decision(xq, m_mod16);
+            b.ee += longint'((xi - di) * (xi - di) + (xq - dq) * (xq - dq));
+            b.es += longint'((di * di + dq * dq) / 16384);
+          end
+          if (n < 64) begin
+            bit [1:0] code;
+            code = {sy.re < 0, sy.im < 0};
+            if (code == ((q == 0) ? osd_frame_pkg::HDR_X[n] : osd_frame_pkg::HDR_Y[n])) b.hdr++;
+          end
+        end
+      end
+      // window
+      if (m_win_open && cpr_beat.tag.framed) begin
+        b.win       = 1;
+        b.win_first = m_win_fresh;
+        m_win_fresh = 0;
+        m_win_count += $countones(b.payload);
+        if (m_win_count >= 1024) begin
+          b.win_last  = 1;
+          m_win_open  = 0;
+          m_win_count = 0;
+        end
+      end
+    end
+    if (clr) begin
+      m_win_open  = 0;
+      m_win_fresh = 0;
+      m_win_count = 0;
+      m_cfg_valid = 0;
+    end else if (!b.win && ctl.snr_win_start && !m_win_open) begin
+      m_win_open  = 1;
+      m_win_fresh = 1;
+      m_win_count = 0;
+    end
+    arr[k] = b;
+
+    // slip counter, visible next cycle
+    if (clr || ctl.state == LOCK_OFF) m_slip_count = 0;
+    else if (b.valid && b.slip && m_slip_count < 65535) m_slip_count++;
+    m_slip_vis[k+1] = m_slip_count;
+
+    // a clear drops the beats in flight
+    if (clr) begin
+      for (int t = k - 8; t <= k; t++) if (t >= 0) arr[t].dropped = 1;
+    end
+
+    // stage 6 accumulators, visible next cycle
+    if (clr) begin
+      m_acc.ee = 0;
+      m_acc.es = 0;
+      m_acc.hdr = 0;
+      m_acc.slips = 0;
+      m_acc.sat = 0;
+      m_acc.wee = 0;
+      m_acc.wes = 0;
+    end else if (k >= 5 && arr[k-5].valid && !arr[k-5].dropped) begin
+      beat_t a;
+      a = arr[k-5];
+      m_acc.framed = a.framed;
+      m_acc.mod16 = a.mod16;
+      m_acc.snr_thr = a.snr_thr;
+      m_acc.hdr_thr = a.hdr_thr;
+      if (a.sof) begin
+        m_acc.ee = a.ee;
+        m_acc.es = a.es;
+        m_acc.hdr = a.hdr;
+        m_acc.slips = a.slip;
+        m_acc.sat = a.sat;
+      end else begin
+        m_acc.ee += a.ee;
+        m_acc.es += a.es;
+        m_acc.hdr = (m_acc.hdr + a.hdr) & 255;
+        if (a.slip && m_acc.slips < 255) m_acc.slips++;
+        m_acc.sat |= a.sat;
+      end
+      if (a.win) begin
+        m_acc.wthr = a.snr_thr;
+        if (a.win_first) begin
+          m_acc.wee = a.ee;
+          m_acc.wes = a.es;
+        end else begin
+          m_acc.wee += a.ee;
+          m_acc.wes += a.es;
+        end
+      end
+    end
+    acc_hist[k+1] = m_acc;
+
+    // stage 8 framing, outputs of cycle k + 1
+    close_evt = clr || (wd_expired && !m_wd_prev);
+    m_wd_prev = wd_expired;
+    beat7 = 0;
+    if (k >= 7) begin
+      c7    = arr[k-7];
+      beat7 = c7.valid && !c7.dropped && !clr;
+    end
+    out_v = 0;
+    out_last = 0;
+    out_cut = 0;
+    out_sent = 0;
+    end_d = 0;
+    if (m_open && close_evt) begin
+      out_v = 1;
+      out_last = 1;
+      out_cut = 1;
+      end_d = 1;
+      m_open = 0;
+    end else if (beat7) begin
+      if (m_open && c7.sof) begin
+        out_v = 1;
+        out_last = 1;
+        out_cut = 1;
+        end_d = 1;
+        m_open = 0;
+      end else if (m_open) begin
+        out_v = 1;
+        out_sent = 1;
+        out_last = c7.last;
+        end_d = c7.last;
+        m_open = !c7.last;
+      end else if (c7.sof && c7.track && c7.framed) begin
+        out_v = 1;
+        out_sent = 1;
+        m_open = 1;
+        m_open_mod16 = c7.mod16;
+        n_sent_sf++;
+      end else begin
+        end_d = c7.last;
+      end
+    end
+    exp_open[k+1] = m_open;
+    if (out_v) begin
+      osd_llr_axis_t o;
+      o = '0;
+      o.tvalid = 1;
+      o.tlast = out_last;
+      o.tuser.cut = out_cut;
+      o.tuser.mod16 = out_sent ? c7.mod16 : m_open_mod16;
+      if (out_sent) begin
+        o.tdata = c7.data;
+        o.tuser.sof = c7.sof;
+        o.tuser.payload = c7.payload;
+        n_beats_sent++;
+      end
+      exp_llr_v[k+1] = 1;
+      exp_llr[k+1]   = o;
+      if (out_cut) n_cut++;
+    end
+    if (end_d && k >= 1) begin
+      acc_t a;
+      a                  = acc_hist[k-1];
+      exp_end[k+1]       = 1;
+      exp_end_cut[k+1]   = out_cut;
+      exp_end_acc[k+1]   = a;
+      exp_end_hmiss[k+1] = a.hdr < a.hdr_thr;
+      exp_end_snr[k+1]   = osd_demap_ref::snr(a.es, a.ee);
+      exp_end_slow[k+1]  = exp_end_snr[k+1] < a.snr_thr;
+      m_snr_reg          = exp_end_snr[k+1];
+    end
+    if (beat7 && c7.win_last && k >= 1) begin
+      acc_t a;
+      a = acc_hist[k-1];
+      exp_win_done[k+1] = 1;
+      exp_win_pass[k+1] = !(osd_demap_ref::snr(a.wes, a.wee) < a.wthr);
+      n_win++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Check of cycle k outputs
+  // ---------------------------------------------------------------------------
+  task automatic check(int k);
+    osd_llr_axis_t e;
+    e = exp_llr_v[k] ? exp_llr[k] : '0;
+    if (llr.tvalid !== e.tvalid || (e.tvalid && llr !== e)) begin
+      errors++;
+      if (errors < 12)
+        $display(
+            "llr mismatch cycle %0d: dut v%b last%b user %h, model v%b last%b user %h, data eq %b",
+            k,
+            llr.tvalid,
+            llr.tlast,
+            llr.tuser,
+            e.tvalid,
+            e.tlast,
+            e.tuser,
+            llr.tdata == e.tdata
+        );
+    end
+    if (sf_closed !== exp_end[k] ||
+        (exp_end[k] && (hdr_miss !== exp_end_hmiss[k] || snr_low !== exp_end_slow[k] ||
+                        snr !== 16'(exp_end_snr[k])))) begin
+      errors++;
+      if (errors < 12)
+        $display(
+            "end mismatch cycle %0d: dut %b miss %b low %b snr %0d, model %b miss %b low %b snr %0d",
+            k,
+            sf_closed,
+            hdr_miss,
+            snr_low,
+            snr,
+            exp_end[k],
+            exp_end_hmiss[k],
+            exp_end_slow[k],
+            exp_end_snr[k]
+        );
+    end
+    if (snr_win_done !== exp_win_done[k] || (exp_win_done[k] && snr_win_pass !== exp_win_pass[k])) begin
+      errors++;
+      if (errors < 12)
+        $display(
+            "window mismatch cycle %0d: dut %b %b model %b %b",
+            k,
+            snr_win_done,
+            snr_win_pass,
+            exp_win_done[k],
+            exp_win_pass[k]
+        );
+    end
+    if (sts.tvalid !== exp_sts_v[k] || (exp_sts_v[k] && (sts.tdata !== exp_sts[k] || !sts.tlast))) begin
+      errors++;
+      if (errors < 12)
+        $display(
+            "status mismatch cycle %0d: dut %b %p\n   model %b %p",
+            k,
+            sts.tvalid,
+            sts.tdata,
+            exp_sts_v[k],
+            exp_sts[k]
+        );
+    end
+    if (llr_open !== exp_open[k]) begin
+      errors++;
+      if (errors < 12)
+        $display("llr_open mismatch cycle %0d: dut %b model %b", k, llr_open, exp_open[k]);
+    end
+    if (sts.tvalid) n_status++;
+    if (llr.tvalid && llr.tdata != '0) begin
+      for (int j = 0; j < P; j++)
+      for (int q = 0; q < 2; q++)
+      for (int l = 0; l < 4; l++)
+      if ($signed(llr.tdata[j][q][l]) == 31 || $signed(llr.tdata[j][q][l]) == -31) n_sat++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int beat_idx;
+  bit sf_track;
+  bit sf_framed;
+  bit epoch;
+  int cyc;
+
+  function automatic logic signed [SYM_W-1:0] level(bit mod16, int noise);
+    int l;
+    int v;
+    l = mod16 ? ((($urandom_range(0, 1)) ? 384 : 128)) : 384;
+    if ($urandom_range(0, 1)) l = -l;
+    v = l + $urandom_range(0, 2 * noise) - noise;
+    if ($urandom_range(0, 999) == 0) v = $urandom_range(0, 1) ? 2047 : -2048;
+    if (v > 2047) v = 2047;
+    if (v < -2048) v = -2048;
+    return SYM_W'(v);
+  endfunction
+
+  task automatic drive_beat(bit valid, int noise);
+    cpr_beat = '0;
+    if (!valid) return;
+    cpr_beat.valid         = 1'b1;
+    cpr_beat.tag.beat_idx  = 12'(beat_idx);
+    cpr_beat.tag.sof       = beat_idx == 0;
+    cpr_beat.tag.cfg_epoch = epoch;
+    cpr_beat.tag.framed    = sf_framed;
+    cpr_beat.tag.track     = sf_track;
+    cpr_beat.slip          = ($urandom_range(0, 299) == 0);
+    for (int j = 0; j < P; j++) begin
+      int n;
+      n = beat_idx * P + j;
+      cpr_beat.x[j].re = level(ctx_cfg.mod16, noise);
+      cpr_beat.x[j].im = level(ctx_cfg.mod16, noise);
+      cpr_beat.y[j].re = level(ctx_cfg.mod16, noise);
+      cpr_beat.y[j].im = level(ctx_cfg.mod16, noise);
+      if (n < 64 && $urandom_range(0, 9) != 0) begin
+        bit [1:0] hx;
+        bit [1:0] hy;
+        hx = osd_frame_pkg::HDR_X[n];
+        hy = osd_frame_pkg::HDR_Y[n];
+        cpr_beat.x[j].re = hx[1] ? -12'sd384 : 12'sd384;
+        cpr_beat.x[j].im = hx[0] ? -12'sd384 : 12'sd384;
+        cpr_beat.y[j].re = hy[1] ? -12'sd384 : 12'sd384;
+        cpr_beat.y[j].im = hy[0] ? -12'sd384 : 12'sd384;
+      end
+    end
+    beat_idx = (beat_idx + 1) % BEATS;
+    if (beat_idx == 0) begin
+      sf_track  = ($urandom_range(0, 3) != 0);
+      sf_framed = ($urandom_range(0, 5) != 0);
+    end
+  endtask
+
+  task automatic cycle_end();
+    check(cyc);
+    model_step(cyc);
+    cyc++;
+    if (cyc >= MAXC - 20) $fatal(1, "tb_osd_demap: model arrays exhausted");
+  endtask
+
+  int n_off;
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    n_off = 0;
+    {n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat} = '0;
+    {m_cfg_valid, m_epoch, m_win_open, m_win_fresh, m_open, m_open_mod16, m_wd_prev, m_flag_buf, m_flag_wd} = '0;
+    {m_mod16, m_scale, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
+    m_acc = '{default: 0};
+    rst_n = 1'b0;
+    ctx_cfg = '0;
+    ctl = '0;
+    ctl.state = LOCK_TRACK;
+    cnt = '{lock_count: 16'd3, lol_count: 16'd1, attempts: 16'd4, failures: 16'd0};
+    buf_error = 1'b0;
+    wd_expired = 1'b0;
+    cpr_beat = '0;
+    beat_idx = 1000 % BEATS;
+    sf_track = 1'b1;
+    sf_framed = 1'b1;
+    epoch = 1'b0;
+    ctx_cfg.mod16 = 1'b1;
+    ctx_cfg.llr_scale = 8'd40;
+    ctx_cfg.snr_thresh = 16'(14 * 256);
+    ctx_cfg.hdr_thresh = 8'd100;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cyc   = 0;
+
+    // random phase: gaps, configuration changes, windows, slips, buffer errors
+    for (int t = 0; t < 60000; t++) begin
+      if (t > 0) @(negedge clk);
+      ctl.clear         = 1'b0;
+      ctl.snr_win_start = ($urandom_range(0, 2999) == 0);
+      ctl.state         = (t >= 30000 && t < 30000 + 3 * BEATS) ? LOCK_OFF : LOCK_TRACK;
+      if (sf_closed && ctl.state == LOCK_OFF) n_off++;
+      buf_error = ($urandom_range(0, 4999) == 0);
+      if (beat_idx == 0 && $urandom_range(0, 1) == 0) begin
+        epoch              = !epoch;
+        ctx_cfg.mod16      = $urandom_range(0, 1);
+        ctx_cfg.llr_scale  = 8'($urandom_range(8, 255));
+        ctx_cfg.snr_thresh = 16'($urandom_range(8 * 256, 24 * 256));
+        ctx_cfg.hdr_thresh = 8'($urandom_range(90, 128));
+      end else if ($urandom_range(0, 199) == 0) begin
+        // a change without an epoch toggle waits for the next sof beat
+        ctx_cfg.llr_scale = 8'($urandom_range(8, 255));
+      end
+      drive_beat($urandom_range(0, 99) < 95, $urandom_range(10, 110));
+      #1;
+      cycle_end();
+    end
+
+    // watchdog cut in mid superframe, then a clear in mid superframe
+    for (int phase = 0; phase < 2; phase++) begin
+      while (!(llr_open && beat_idx == BEATS / 2)) begin
+        @(negedge clk);
+        ctl.clear = 1'b0;
+        ctl.snr_win_start = 1'b0;
+        buf_error = 1'b0;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      @(negedge clk);
+      drive_beat(1'b0, 0);
+      if (phase == 0) wd_expired = 1'b1;
+      else ctl.clear = 1'b1;
+      #1;
+      cycle_end();
+      for (int t = 0; t < 20; t++) begin
+        @(negedge clk);
+        ctl.clear = 1'b0;
+        drive_beat(1'b0, 0);
+        #1;
+        cycle_end();
+      end
+      beat_idx  = BEATS - 40;
+      sf_track  = 1'b1;
+      sf_framed = 1'b1;
+      // a superframe opened while the watchdog level stays high is not cut
+      for (int t = 0; t < 100; t++) begin
+        @(negedge clk);
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      wd_expired = 1'b0;
+    end
+
+    // drain
+    for (int t = 0; t < 3000; t++) begin
+      @(negedge clk);
+      ctl.clear = 1'b0;
+      drive_beat(1'b1, 40);
+      #1;
+      cycle_end();
+    end
+
+    $display(
+        "tb_osd_demap p=%0d: sent superframes %0d beats %0d status %0d cut %0d windows %0d saturated LLRs %0d off ends %0d errors %0d",
+        P, n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_off, errors);
+    if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0) begin
+      errors++;
+      $display("tb_osd_demap p=%0d: a case was never exercised", P);
+    end
+    @(negedge clk);
+    cpr_beat = '0;
+    done     = 1'b1;
+  end
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Top, one bench per beat width
+// -----------------------------------------------------------------------------
+module tb_osd_demap;
+
+  localparam osd_cfg_t CFG_2 = '{nsc: 1, p: 2, ntaps: 7, slot_cycles: 16, lead: 4};
+  localparam osd_cfg_t CFG_4 = '{nsc: 1, p: 4, ntaps: 7, slot_cycles: 16, lead: 4};
+  localparam osd_cfg_t CFG_8 = '{nsc: 1, p: 8, ntaps: 7, slot_cycles: 16, lead: 4};
+
+  logic       clk;
+  logic [2:0] done;
+  int         errors[3];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tb_osd_demap_bench #(
+      .CFG(CFG_2)
+  ) u_p2 (
+      .clk   (clk),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  tb_osd_demap_bench #(
+      .CFG(CFG_4)
+  ) u_p4 (
+      .clk   (clk),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  tb_osd_demap_bench #(
+      .CFG(CFG_8)
+  ) u_p8 (
+      .clk   (clk),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
+  initial begin
+    repeat (190000) @(posedge clk);
+    $fatal(1, "tb_osd_demap: timeout");
+  end
+
+  initial begin
+    int total;
+    wait (&done);
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total != 0) $fatal(1, "tb_osd_demap: %0d errors", total);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
