@@ -263,8 +263,8 @@ the tag ``osd_pkg::osd_tag_t`` through every later stage.
        toggles at every copy of the shadow set
    * - ``nco_epoch``
      - 3
-     - count of acquisition-word writes, modulo 8, when the beat left
-       ``osd_tr``
+     - count of acquisition-word writes, modulo 8, with which the oldest
+       input sample of the beat was derotated
    * - ``framed``
      - 1
      - frame lock held when the beat left ``osd_tr``

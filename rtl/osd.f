@@ -1,7 +1,12 @@
 rtl/osd_pkg.sv
 rtl/osd_frame_pkg.sv
+rtl/osd_sincos_pkg.sv
 rtl/osd_demap_log_pkg.sv
 rtl/osd_rst_sync.sv
+rtl/osd_tr_nco.sv
+rtl/osd_tr_buf.sv
+rtl/osd_tr_interp.sv
+rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
 rtl/osd_mimo.sv
 rtl/osd_cpr.sv
