@@ -25,6 +25,7 @@ module osd_ctx
     input osd_foe_rsp_t                foe_rsp,
     input osd_sync_t     [CFG.nsc-1:0] sync,
     input logic          [CFG.nsc-1:0] hdr_sf_miss,
+    input logic          [CFG.nsc-1:0][1:0] hdr_shift,
     input logic          [CFG.nsc-1:0] sing_done,
     input logic          [CFG.nsc-1:0] sing_flag,
 
@@ -61,6 +62,7 @@ module osd_ctx
         .foe_rsp    (foe_rsp),
         .sync       (sync[c]),
         .hdr_sf_miss(hdr_sf_miss[c]),
+        .hdr_shift  (hdr_shift[c]),
         .sing_done  (sing_done[c]),
         .sing_flag  (sing_flag[c]),
         .ctl        (ctl[c]),

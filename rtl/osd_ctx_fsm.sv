@@ -27,6 +27,7 @@ module osd_ctx_fsm
     input osd_sync_t     sync,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          hdr_sf_miss,
+    input logic [1:0]    hdr_shift,
     input logic          sing_done,
     input logic          sing_flag,
 
@@ -56,6 +57,7 @@ module osd_ctx_fsm
     logic              win_start;
     logic              init;
     logic              orth;
+    logic [1:0]        shift_row;
     logic              apply_freq;
     logic [NCO_W-1:0]  freq;
     logic              foe_req;
@@ -157,6 +159,7 @@ module osd_ctx_fsm
     d.win_start  = 1'b0;
     d.init       = 1'b0;
     d.orth       = 1'b0;
+    d.shift_row  = 2'b00;
     d.apply_freq = 1'b0;
     d.sing_check = 1'b0;
     d.clear_pend = pend_now && !issue;
@@ -240,6 +243,11 @@ module osd_ctx_fsm
 
           if (sync.valid) begin
             d.framed = 1'b1;
+          end
+
+          // Polarizations one symbol apart
+          if (!q.framed && hdr_shift != 2'b00) begin
+            d.shift_row = hdr_shift;
           end
 
           // Header search misses before frame lock
@@ -376,6 +384,7 @@ module osd_ctx_fsm
     cmd               = '0;
     cmd.init          = q.init;
     cmd.orth          = q.orth;
+    cmd.shift_row     = q.shift_row;
     cmd.apply_freq    = q.apply_freq;
     cmd.freq          = q.freq;
   end

@@ -19,7 +19,11 @@ module osd_top
   input  logic [APB_DATA_W/8-1:0]                        pstrb,
   input  logic [2:0]                                     pprot,
   output logic [APB_DATA_W-1:0]                          prdata,
+  // PREADY is the released reset, which assertions also read in their
+  // disable condition, and Verilator counts that as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
   output logic                                           pready,
+  /* verilator lint_on SYNCASYNCNET */
   output logic                                           pslverr,
 
   // Channelizer beats
@@ -74,6 +78,7 @@ module osd_top
   osd_foe_rsp_t                 foe_rsp;
   logic [CFG.nsc-1:0]           foe_req;
   logic [CFG.nsc-1:0]           hdr_sf_miss;
+  logic [CFG.nsc-1:0][1:0]      hdr_shift;
   logic [CFG.nsc-1:0]           sing_check;
   logic [CFG.nsc-1:0]           sing_done;
   logic [CFG.nsc-1:0]           sing_flag;
@@ -198,6 +203,7 @@ module osd_top
     .cpr_beat   (cpr_beat),
     .sync       (sync),
     .hdr_sf_miss(hdr_sf_miss),
+    .hdr_shift  (hdr_shift),
     .rpt        (rpt),
     .sing_check (sing_check),
     .sing_done  (sing_done),
@@ -221,6 +227,7 @@ module osd_top
     .foe_rsp    (foe_rsp),
     .sync       (sync),
     .hdr_sf_miss(hdr_sf_miss),
+    .hdr_shift  (hdr_shift),
     .sing_done  (sing_done),
     .sing_flag  (sing_flag),
     .ctl        (ctl),

@@ -623,6 +623,7 @@ module tb_osd_ctx_fsm_bench
   osd_foe_rsp_t                       foe_rsp;
   osd_sync_t     [NSC-1:0]            sync;
   logic          [NSC-1:0]            hdr_sf_miss;
+  logic          [NSC-1:0][1:0]       hdr_shift;
   logic          [NSC-1:0]            sing_done;
   logic          [NSC-1:0]            sing_flag;
   osd_ctx_ctl_t  [NSC-1:0]            ctl;
@@ -647,6 +648,7 @@ module tb_osd_ctx_fsm_bench
       .foe_rsp    (foe_rsp),
       .sync       (sync),
       .hdr_sf_miss(hdr_sf_miss),
+      .hdr_shift  (hdr_shift),
       .sing_done  (sing_done),
       .sing_flag  (sing_flag),
       .ctl        (ctl),
@@ -689,6 +691,7 @@ module tb_osd_ctx_fsm_bench
     foe_rsp                                   = '0;
     sync                                      = '0;
     hdr_sf_miss                               = '0;
+    hdr_shift                                 = '0;
     sing_done                                 = '0;
     sing_flag                                 = '0;
     foe_wait                                  = 0;

@@ -1,0 +1,1 @@
+-Idv/unit/osd_acq

@@ -1,0 +1,104 @@
+// =============================================================================
+// osd_acq_pkg.sv : acquisition FFT number formats and helpers
+// =============================================================================
+
+package osd_acq_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FFT_POINTS = 256;
+  localparam int unsigned FFT_W = 16;
+  localparam int unsigned TW_FRAC = 14;
+  localparam int unsigned PERIODOGRAMS = 8;
+  localparam int unsigned POWER_SHIFT = 4;
+  localparam int unsigned ACC_W = 31;
+  localparam int unsigned SUM_W = ACC_W + 8;
+  localparam int unsigned INTERP_FRAC = 8;
+  localparam int unsigned BIN_SHIFT = 21;
+  localparam int unsigned STEP_SHIFT = 12;
+
+  // FFT latency in advances, column input to output, for P columns
+  function automatic int unsigned fft_latency(input int unsigned p);
+    int unsigned points;
+    int unsigned latency;
+    points  = FFT_POINTS / p;
+    latency = points - 1 + 3 * $clog2(points) + 3 + 3 * $clog2(p);
+    return latency;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Complex sample, I in the upper half like the twiddle words
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [FFT_W-1:0] re;
+    logic signed [FFT_W-1:0] im;
+  } cpx_t;
+
+  typedef struct packed {
+    logic signed [2*FFT_W-1:0] rr;
+    logic signed [2*FFT_W-1:0] ii;
+    logic signed [2*FFT_W-1:0] ri;
+    logic signed [2*FFT_W-1:0] ir;
+  } cprod_t;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [FFT_W-1:0] sat16(input logic signed [39:0] value);
+    if (value > 40'sd32767) begin
+      return 16'sh7fff;
+    end
+    if (value < -40'sd32768) begin
+      return -16'sh8000;
+    end
+    return value[FFT_W-1:0];
+  endfunction
+
+  function automatic logic signed [FFT_W-1:0] half(input logic signed [FFT_W:0] value);
+    return FFT_W'(({value[FFT_W], value} + (FFT_W + 2)'(1)) >> 1);
+  endfunction
+
+  function automatic cpx_t half_sum(input cpx_t a, input cpx_t b);
+    cpx_t result;
+    result.re = half((FFT_W + 1)'(a.re) + (FFT_W + 1)'(b.re));
+    result.im = half((FFT_W + 1)'(a.im) + (FFT_W + 1)'(b.im));
+    return result;
+  endfunction
+
+  function automatic cpx_t half_diff(input cpx_t a, input cpx_t b);
+    cpx_t result;
+    result.re = half((FFT_W + 1)'(a.re) - (FFT_W + 1)'(b.re));
+    result.im = half((FFT_W + 1)'(a.im) - (FFT_W + 1)'(b.im));
+    return result;
+  endfunction
+
+  function automatic cprod_t cmul_products(input cpx_t u, input cpx_t tw);
+    cprod_t result;
+    result.rr = u.re * tw.re;
+    result.ii = u.im * tw.im;
+    result.ri = u.re * tw.im;
+    result.ir = u.im * tw.re;
+    return result;
+  endfunction
+
+  function automatic cpx_t cmul_round(input cprod_t p);
+    localparam logic signed [39:0] HALF_LSB = 40'sd1 <<< (TW_FRAC - 1);
+    cpx_t result;
+    result.re = sat16((40'(p.rr) - 40'(p.ii) + HALF_LSB) >>> TW_FRAC);
+    result.im = sat16((40'(p.ri) + 40'(p.ir) + HALF_LSB) >>> TW_FRAC);
+    return result;
+  endfunction
+
+  function automatic logic [7:0] bitrev(input logic [7:0] value, input int unsigned bits);
+    logic [7:0] result;
+    result = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (b < bits) begin
+        result[bits-1-b] = value[b];
+      end
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,97 @@
+// =============================================================================
+// osd_acq_sdf.sv : radix-2 single-path delay-feedback FFT column
+// =============================================================================
+
+module osd_acq_sdf
+  import osd_pkg::*;
+  import osd_acq_pkg::*;
+#(
+    parameter osd_cfg_t    CFG    = OSD_CFG_DEFAULT,
+    parameter int unsigned IDX_W  = 13
+) (
+    input  logic             clk,
+    input  logic             en,
+    input  logic [IDX_W-1:0] idx,
+    input  cpx_t             din,
+    output cpx_t             dout
+);
+
+  localparam int unsigned POINTS = FFT_POINTS / CFG.p;
+  localparam int unsigned STAGES = $clog2(POINTS);
+
+  // Input offset of a stage, in advances, from the column input
+  function automatic int unsigned stage_offset(input int unsigned stage);
+    int unsigned offset;
+    offset = 0;
+    for (int t = 0; t < stage; t++) begin
+      offset += (POINTS >> (t + 1)) + 3;
+    end
+    return offset;
+  endfunction
+
+  cpx_t stage_in[STAGES+1];
+
+  assign stage_in[0] = din;
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int unsigned SPAN = POINTS >> (s + 1);
+    localparam int unsigned SPAN_LOG = $clog2(SPAN);
+    localparam int unsigned OFFSET = stage_offset(s);
+
+    logic   [IDX_W-1:0] local_idx;
+    logic               second;
+    logic   [      7:0] exponent;
+    cpx_t               head;
+    cpx_t               to_next;
+    cpx_t               to_line;
+    cpx_t               twiddle;
+    cpx_t               line_q    [SPAN];
+    cpx_t               data_q;
+    cpx_t               twiddle_q;
+    cprod_t             prod_q;
+    cpx_t               out_q;
+
+    assign local_idx = idx - IDX_W'(OFFSET);
+    assign second    = local_idx[SPAN_LOG];
+    assign head      = line_q[0];
+
+    // Twiddle exponent of the difference leaving now
+    always_comb begin
+      logic [7:0] pos;
+      pos      = (SPAN == 1) ? 8'd0 : 8'(local_idx & IDX_W'(SPAN - 1));
+      exponent = 8'((32'(pos) << s) * CFG.p);
+    end
+
+    // Butterfly
+    always_comb begin
+      if (second) begin
+        to_next = half_sum(head, stage_in[s]);
+        to_line = half_diff(head, stage_in[s]);
+        twiddle = osd_acq_twiddle_pkg::TWIDDLE[0];
+      end else begin
+        to_next = head;
+        to_line = stage_in[s];
+        twiddle = osd_acq_twiddle_pkg::TWIDDLE[exponent];
+      end
+    end
+
+    // Delay line and twiddle product
+    always_ff @(posedge clk) begin
+      if (en) begin
+        for (int i = 0; i < int'(SPAN) - 1; i++) begin
+          line_q[i] <= line_q[i+1];
+        end
+        line_q[SPAN-1] <= to_line;
+        data_q         <= to_next;
+        twiddle_q      <= twiddle;
+        prod_q         <= cmul_products(data_q, twiddle_q);
+        out_q          <= cmul_round(prod_q);
+      end
+    end
+
+    assign stage_in[s+1] = out_q;
+  end
+
+  assign dout = stage_in[STAGES];
+
+endmodule
