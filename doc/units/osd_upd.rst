@@ -1,0 +1,565 @@
+=====================================
+osd_upd shared tap-update engine
+=====================================
+
+1 Design
+========
+
+``osd_upd`` adapts the equalizer taps of every context. It keeps one master
+copy of each context's taps, ``4 x NTAPS`` complex values in Q4.20, and makes
+at most one update per cycle for the owner of the current scheduler slot. An
+update takes the two symbol windows of one beat and the matching CPR
+references, recomputes both equalizer outputs from the master taps, forms the
+error of the context's mode and adds the step times the gradient to the
+master taps at the end of the pipeline. The engine is therefore a delayed LMS
+of the pipeline depth.
+
+Windows are captured for the owner decided ``LEAD`` slots ahead, paired with
+the CPR reference of the same beat, and consumed in the owner's slot. After
+each owned slot, at fixed cycles, the engine rounds the taps into the
+context's inactive MIMO bank, requests the swap, and reports the error
+energy, the update count, the filter tap sums and the tap energy centroid.
+Nothing in the engine waits on a lane.
+
+The unit is built from the modules listed below.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``osd_upd``
+     - capture buffer, pairing, slot issue, master taps, commands, reports
+   * - ``osd_upd_grad``
+     - output, error and gradient pipeline of one update
+   * - ``osd_upd_post``
+     - post-slot rounding, tap sums, energy centroid and divider
+   * - ``osd_upd_sum``
+     - pipelined adder tree, four terms per stage
+
+In this document ``N`` is ``CFG.ntaps``, ``SC`` is ``CFG.slot_cycles``,
+``NS = ceil(log4(N))`` (2 for ``N`` up to 15, 3 for 17 to 21) and ``C`` is
+the centre tap ``2 * floor(N / 4)``. ``C`` is the even tap nearest the
+middle, so the centre tap multiplies a symbol-centre sample. A register
+written at the end of cycle ``t`` is visible in cycle ``t + 1``. Conditions
+"in cycle ``t``" use the inputs of cycle ``t`` and the registers visible in
+it.
+
+2 Ports
+=======
+
+The ports are listed below. Every output except ``bank_req[c].load`` is
+driven from a register.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``ctx_cfg[c]``
+     - in
+     - ``osd_ctx_cfg_t``
+     - ``mod16``, ``step_cma``, ``step_rde``, ``step_dd``
+   * - ``ctl[c]``
+     - in
+     - ``osd_ctx_ctl_t``
+     - ``mode``, ``clear``, ``cma_entry``
+   * - ``sched``
+     - in
+     - ``osd_sched_t``
+     - slot start, decided owner, rechecked owner
+   * - ``cmd[c]``
+     - in
+     - ``osd_cmd_t``
+     - one-cycle command requests
+   * - ``win[c]``
+     - in
+     - ``win_t``
+     - symbol windows ``[pick][pol][tap]``
+   * - ``dd_ref[c]``
+     - in
+     - ``dd_ref_t``
+     - references ``[pick][pol]``
+   * - ``bank_req[c]``
+     - out
+     - ``bank_req_t``
+     - bank load and swap
+   * - ``bank_rsp[c]``
+     - in
+     - ``bank_rsp_t``
+     - ``load_ok``
+   * - ``tr_ctl[c]``
+     - out
+     - ``osd_tr_ctl_t``
+     - NCO acquisition word, centroid
+   * - ``rpt[c]``
+     - out
+     - ``osd_upd_rpt_t``
+     - slot report and command completion
+
+3 Number formats
+================
+
+The formats used inside the engine are given below. ``sat_n(v)`` clamps
+``v`` to the signed ``n``-bit range, ``>>>`` is an arithmetic shift right
+(rounding toward minus infinity) and all sums are exact before the shift.
+
+.. list-table:: Number formats
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Format
+   * - window sample ``x``
+     - 10 + 10
+     - integer, input scale
+   * - reference ``r``
+     - 12 + 12
+     - integer, symbol scale ``D = 128``
+   * - master tap ``h``
+     - 24 + 24
+     - Q4.20
+   * - product tap ``g = h >>> 8``
+     - 16 + 16
+     - Q4.12, the upper 16 bits of ``h``
+   * - output ``y``
+     - 16 + 16
+     - symbol scale, 4 fraction bits
+   * - error ``e``
+     - 16 + 16
+     - symbol scale, 4 fraction bits
+   * - bank tap
+     - 12 + 12
+     - Q4.8
+   * - centroid
+     - 12
+     - Q5.6 taps from ``C``, signed
+   * - error energy
+     - 24
+     - unsigned, symbol scale squared divided by 16
+
+The constellation scale at the MIMO output is ``D = CONST_D = 128``. 16QAM
+levels are ``+-D`` and ``+-3D``, and QPSK sits at ``(+-3D, +-3D)``. The radii
+squared derived from it are listed below, in symbol scale squared.
+
+.. list-table:: Radii
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Origin
+   * - ``RC_QPSK``
+     - 294912
+     - CMA radius, ``E|s|^4 / E|s|^2 = 18 D^2``
+   * - ``RC_16``
+     - 216269
+     - CMA radius, ``132 D^4 / 10 D^2 = 13.2 D^2``, rounded
+   * - ``RR_1``, ``RR_2``, ``RR_3``
+     - 32768, 163840, 294912
+     - RDE rings ``2 D^2``, ``10 D^2``, ``18 D^2``
+   * - ``TR_12``, ``TR_23``
+     - 85788, 224595
+     - RDE ring boundaries, squares of the mean of adjacent radii, rounded
+
+4 Capture and pairing
+=====================
+
+4.1 Capture
+-----------
+
+Each slot ``m`` of the scheduler is a capture slot for slot ``m + LEAD``. In
+every cycle of slot ``m`` (``SC`` cycles from the cycle with
+``sched.slot_start``), when ``sched.next_valid`` was high at that slot's
+start, a valid ``win[d]`` of the decided owner ``d = sched.next_ctx`` is
+stored as the next buffer entry of slot ``m + LEAD``, with its
+``beat_idx`` and ``nco_epoch``. At most ``SC`` entries are stored per slot,
+one per cycle, so the buffer of a slot cannot overflow. No window is stored
+in a cycle with ``ctl[d].clear`` high, and a clear of ``d`` stops the
+capture for the rest of the slot. Windows of other
+contexts, and windows of ``d`` outside slot ``m``, are not captured. The
+engine holds ``LEAD + 1`` slot buffers, the ``LEAD`` decided slots and the
+slot being served. They are flip-flops of about ``80 N + 112`` bits per
+entry, ``(LEAD + 1) x SC`` entries in all, because every window must wait
+``PAIR_LAT`` cycles for its reference.
+
+4.2 Pairing
+-----------
+
+In every cycle without ``ctl[c].clear``, a valid ``dd_ref[c]`` is offered to
+every slot buffer that was captured for context ``c`` and not dropped by a
+clear. Let ``b0`` be the ``beat_idx`` of the
+buffer's entry 0 and ``n`` its entry count at the start of the cycle. The
+reference is stored with entry ``i = (ref.beat_idx - b0) mod (8192 / P)``
+when ``i < n``, the entry's ``beat_idx`` equals the reference's, and the
+entry's ``nco_epoch`` equals the reference's. The entry is then paired. A
+reference that matches no entry is ignored. Because both streams are in beat
+order, entry ``i`` normally holds beat ``b0 + i``. After a jump of
+``beat_idx`` (frame lock), entries past the jump do not pair and are dropped
+at their update cycle.
+
+4.3 NCO epoch
+-------------
+
+The engine keeps a 3-bit current epoch ``E[c]`` per context. It is zero
+after reset and after ``ctl[c].clear``, and increments modulo 8 in the cycle
+in which an apply-frequency command of ``c`` executes (section 7.4). It
+assumes that ``osd_tr`` increments ``nco_epoch`` at every ``tr_ctl.nco_wr``
+and at nothing else, and zeroes it at a clear.
+
+4.4 Pairing latency
+-------------------
+
+The engine relies on the pairing latency ``PAIR_LAT = MIMO_LAT + CPR_LAT +
+ceil(15 / P)`` cycles (34 at ``P = 8``, 40 at ``P = 2``) from a window
+export to the reference of the same beat with back-to-back beats. An
+elaboration assertion requires ``LEAD * SC >= PAIR_LAT + 1``. A reference
+delayed further by a gap inside the CPR lookahead may arrive after its
+entry's update cycle, and the entry is then dropped.
+
+5 Slot service
+==============
+
+5.1 Issue
+---------
+
+A slot is owned when ``sched.now_valid`` is high in its first cycle ``T``,
+and its owner is ``c = sched.now_ctx``. In slot cycle ``i`` (cycle ``T +
+i``, ``0 <= i < SC``) the engine issues an update from entry ``i`` of the
+slot's buffer when all of the following hold:
+
+* the slot is owned and the buffer was captured for ``c``,
+* entry ``i`` exists, is paired and has ``nco_epoch == E[c]`` in cycle
+  ``T + i``,
+* ``ctl[c].mode`` is not IDLE and ``ctl[c].clear`` is low in cycle ``T + i``,
+* ``i > 0`` or no command executes at ``T``.
+
+Otherwise the cycle makes no update. The mode, ``mod16`` and the step of the
+mode are sampled in the issue cycle and travel with the update, together
+with the context index.
+
+5.2 Delayed update
+------------------
+
+An update issued in cycle ``t`` reads the master taps of ``c`` as visible in
+cycle ``t``, and its tap increment is added at the end of cycle ``t + L``,
+with ``L = 12 + NS`` (14 at ``N = 11``). The update therefore sees exactly
+the updates of ``c`` issued in cycles up to ``t - L - 1``, a delayed LMS of
+depth ``L + 1``. The running error energy and the landed-update count of
+``c`` change at the same edge as the taps.
+
+The stages of an update issued in cycle ``t`` are listed below. Each row is
+the cycle in which the step is computed, with its result registered at the
+end of that cycle.
+
+.. list-table:: Update pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t``
+     - buffer entry and master taps read, ``g = h >>> 8``
+   * - ``t + 1``
+     - output products ``g * x``
+   * - ``t + 2``
+     - complex products, both inputs of a tap added
+   * - ``t + 3`` to ``t + 2 + NS``
+     - tap sums, four terms per stage
+   * - ``t + 3 + NS``
+     - ``y``
+   * - ``t + 4 + NS``
+     - squares of ``y``, DD error
+   * - ``t + 5 + NS``
+     - ``P``
+   * - ``t + 6 + NS``
+     - radius and ``d``
+   * - ``t + 7 + NS``
+     - ``y * d``
+   * - ``t + 8 + NS``
+     - error ``e`` of the mode
+   * - ``t + 9 + NS``
+     - gradient products ``e * conj(x)``, error squares
+   * - ``t + 10 + NS``
+     - gradient ``G`` of both picks
+   * - ``t + 11 + NS``
+     - step shift and ``U``
+   * - ``t + 12 + NS``
+     - taps, ``EN[c]`` and the landed count updated
+
+5.3 Dropped updates
+-------------------
+
+``ctl[c].clear`` in cycle ``t`` drops every update of ``c`` in flight
+(none of them lands at the end of ``t`` or later). A command of ``c``
+executing in cycle ``t`` drops the same set. Updates of other contexts are
+never touched.
+
+6 Arithmetic of one update
+==========================
+
+6.1 Outputs
+-----------
+
+With ``x[q][p][k]`` the window sample of pick ``q``, polarization ``p`` and
+tap ``k``, and ``g_f[k] = h_f[k] >>> 8`` per part for filter ``f`` (0 xx,
+1 xy, 2 yx, 3 yy, first letter the output), the outputs of pick ``q`` are
+
+.. code-block:: text
+
+   SX[q] = sum_k g_0[k]*x[q][0][k] + g_1[k]*x[q][1][k]
+   SY[q] = sum_k g_2[k]*x[q][0][k] + g_3[k]*x[q][1][k]
+   y[q][o] = sat_16(S[q][o] >>> 8)        per real part, o = X, Y
+
+with the plain complex product ``(a + jb)(c + jd) = (ac - bd) + j(ad +
+bc)``. ``S`` has 12 fraction bits and is exact.
+
+6.2 Errors
+----------
+
+For output ``o`` of pick ``q``, with ``y = y[q][o]`` and the reference ``r =
+dd_ref.ref_rot[q][o]``, the error is formed as below. All values are integers
+in the formats of section 3.
+
+.. code-block:: text
+
+   P   = (y.re*y.re + y.im*y.im) >>> 8           symbol scale squared
+   CMA: R = RC_16 if mod16 else RC_QPSK
+   RDE: R = RR_1 if P < TR_12, RR_2 if P < TR_23, RR_3 otherwise
+   d   = sat_16((R - P) >>> 5)
+   e   = sat_16((y * d) >>> 13)                  per real part (CMA, RDE)
+   DD:  e = sat_16(16*r - y)                     per real part
+
+The CMA and RDE errors equal ``y (R - |y|^2) / 2^18`` up to rounding, so
+they have the scale of ``y``.
+
+6.3 Gradient and step
+---------------------
+
+The increment of tap ``k`` of filter ``f`` sums the two picks:
+
+.. code-block:: text
+
+   G_0[k] = sum_q e[q][X] * conj(x[q][0][k])
+   G_1[k] = sum_q e[q][X] * conj(x[q][1][k])
+   G_2[k] = sum_q e[q][Y] * conj(x[q][0][k])
+   G_3[k] = sum_q e[q][Y] * conj(x[q][1][k])
+   s      = step_cma, step_rde or step_dd of the mode
+   inc    = G                                    when s = 0
+   inc    = (G + 2^(s-1)) >>> s                  when s > 0, per real part
+   h_f[k] = sat_24(h_f[k] + sat_24(inc))
+
+``conj(a + jb) = a - jb``. The step ``s`` gives ``mu = 2^-(s + 16)`` in the
+units of taps per symbol per sample.
+
+6.4 Error energy
+----------------
+
+Each landed update of ``c`` updates the running energy ``EN[c]`` (24 bits,
+zero after reset and clear):
+
+.. code-block:: text
+
+   U     = min((sum over q, o of e.re^2 + e.im^2) >>> 12, 2^24 - 1)
+   EN[c] = EN[c] + ((U - EN[c]) >>> 6)           25-bit signed difference
+
+7 Commands
+==========
+
+7.1 Pending register
+--------------------
+
+Each context has a pending register with the bits ``init``, ``orth``,
+``apply_freq`` (with a 32-bit word) and ``shift_row[1:0]``. A high bit of
+``cmd[c]`` in cycle ``t`` sets its pending bit at the end of ``t``, and
+``apply_freq`` also stores ``cmd[c].freq`` (a later request overwrites the
+word). ``ctl[c].clear`` in cycle ``t`` zeroes the register and wins over a
+request in the same cycle.
+
+7.2 Execution
+-------------
+
+In the first cycle ``T`` of an owned slot of ``c``, every pending bit of
+``c`` executes, unless ``ctl[c].clear`` is high in ``T`` or an
+apply-frequency of ``c`` executed in cycles ``T - 4`` to ``T - 1`` and was
+not dropped by a clear, in which case all bits stay pending for the next
+slot. A request arriving in cycle ``T`` itself waits for the next slot.
+Execution drops the in-flight updates of ``c`` (section 5.3) and suppresses
+the update of slot cycle 0.
+
+The tap transforms below are applied in this order in cycle ``T``, each to
+the result of the previous one, and the result is visible in ``T + 1``.
+
+.. list-table:: Tap commands
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``init``
+     - every tap zero, then ``h_0[C] = h_3[C] = 4.0`` (``0x400000 + j0``)
+   * - ``orth``
+     - ``h_2[k] = -conj(h_1[N-1-k])`` and ``h_3[k] = conj(h_0[N-1-k])``
+   * - ``shift_row[0]``
+     - ``h_0[k] = h_0[k-2]``, ``h_1[k] = h_1[k-2]`` for ``k >= 2``, taps 0
+       and 1 zero
+   * - ``shift_row[1]``
+     - the same for ``h_2`` and ``h_3``
+
+The orthogonalize rule is the time-reversed conjugate of the X row
+(``h_yx[k] = -conj(h_xy[N-1-k])``, ``h_yy[k] = conj(h_xx[N-1-k])``).
+Negation saturates to 24 bits, so ``-(-2^23)`` becomes ``2^23 - 1``.
+
+The spike value 4.0 matches the channel level of the interface
+specification (complex RMS about 90) to the CMA radius (about 465 for 16QAM
+and 543 for QPSK), so CMA starts close to its radius.
+
+7.3 Completion
+--------------
+
+``rpt[c].cmd_done`` is high for one cycle in ``T + 1`` when no
+apply-frequency executed at ``T``, and in ``T + 5`` otherwise.
+
+7.4 Apply-frequency
+-------------------
+
+The engine keeps the last acquisition word ``W[c]`` it wrote. It is zero
+after reset and after ``ctl[c].clear``. It also becomes zero after
+``ctl[c].cma_entry`` (because ``osd_tr`` clears the word on every entry to
+CMA), except when an apply-frequency of ``c`` executes in the same cycle. Executing apply-frequency
+with the pending word ``F`` in cycle ``T``:
+
+* sets ``W[c] = F`` and increments ``E[c]`` at the end of ``T``,
+* registers ``dw = (F - W[c])[31:16]`` at the end of ``T``,
+* in ``T + 1`` forms for every tap ``k`` the index
+  ``a[k] = (((dw * (k - C)) mod 2^16 + 128) >> 8) mod 256``,
+* in ``T + 2`` reads ``COS[a]`` and ``SIN[a]``, where
+  ``COS[i] = floor(16384 cos(2 pi i / 256) + 0.5)`` and likewise ``SIN``,
+* in ``T + 3`` reads the taps visible in ``T + 3`` as ``g = h >>> 8`` and
+  multiplies,
+* at the end of ``T + 4`` writes every tap as
+
+.. code-block:: text
+
+   h.re = sat_24((g.re*COS[a] + g.im*SIN[a]) >>> 6)
+   h.im = sat_24((g.im*COS[a] - g.re*SIN[a]) >>> 6)
+
+that is ``h[k] exp(-j 2 pi dw (k - C) / 2^16)``. The engine assumes that
+``osd_tr`` multiplies input sample ``n`` by ``exp(-j 2 pi word n / 2^32)``,
+so this rotation keeps the equalizer matched to the new word. In ``T + 5``
+``tr_ctl[c].nco_wr`` is high for one cycle with ``nco_word = F``, together
+with ``rpt[c].freq_done`` and ``rpt[c].cmd_done``.
+
+8 Post-slot work
+================
+
+8.1 Timing
+----------
+
+For an owned slot of ``c`` starting in cycle ``T``, let ``P0 = T + SC + L``,
+the first cycle in which all of the slot's updates are visible. The actions
+below happen at fixed cycles. A ``ctl[c].clear`` in any cycle from ``T`` to
+``P0 + 16 + NS`` drops the post-slot work of ``c`` that has not yet
+happened, including a load in the cycle of the clear. A swap already due
+in the cycle of a clear is still driven, and ``osd_mimo`` ignores it.
+
+.. list-table:: Post-slot cycles
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - ``P0``
+     - taps of ``c`` rounded (section 8.2) and registered, ``EN[c]`` and the
+       landed count of ``c`` taken, the landed count restarts
+   * - ``P0 + 1``
+     - ``bank_req[c].load`` high with the rounded taps when
+       ``bank_rsp[c].load_ok`` is high in this cycle, otherwise no load
+   * - ``P0 + 2``
+     - ``bank_req[c].swap`` high when the load was made in ``P0 + 1``
+   * - ``P0 + 17 + NS``
+     - ``rpt[c].slot_done`` and ``tr_ctl[c].cent_valid`` high for one cycle
+
+The landed count of ``c`` counts updates of ``c`` that landed, so the count
+taken at ``P0`` is the number of updates of the slot that landed (at most
+``SC``), as an 8-bit value. An update landing at the end of ``P0`` counts
+toward the next report. ``bank_req[c].taps`` may change in cycles without a
+load of ``c``.
+
+8.2 Rounding
+------------
+
+Each part of each tap is rounded to Q4.8 as
+``t = sat_12((h + 2048) >>> 12)`` with a 25-bit sum.
+
+8.3 Report
+----------
+
+The report fields below are visible from cycle ``P0 + 17 + NS`` and hold
+until the next report of ``c``. All are zero after reset and after
+``ctl[c].clear``.
+
+.. list-table:: Report fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``rpt[c].err_energy``
+     - ``EN[c]`` taken at ``P0``
+   * - ``rpt[c].updates``
+     - landed count taken at ``P0``
+   * - ``rpt[c].dc[f]``
+     - ``sum_k t_f[k]`` per part, 18 bits
+   * - ``tr_ctl[c].centroid``
+     - section 8.4
+
+8.4 Centroid
+------------
+
+The centroid uses the rounded taps ``t``:
+
+.. code-block:: text
+
+   A[k] = sum_f t_f[k].re^2 + t_f[k].im^2
+   AS   = sum_k A[k]
+   M    = sum_k (k - C) * A[k]
+   Q    = floor(|M| * 64 / AS), computed by a 10-stage restoring divider
+   centroid = 0 when AS = 0, else sign(M) * Q
+
+``Q`` is below 1024 because ``|k - C| <= 10``. No divide operator is used.
+A positive centroid means the energy lies after the centre tap (older
+samples).
+
+9 Clear
+=======
+
+``ctl[c].clear`` in cycle ``t`` sets every master tap of ``c`` to zero at
+the end of ``t``, drops the updates, buffered windows (including the
+capture in progress for ``c``), pending commands, rotation and post-slot
+work of ``c``, and zeroes ``E[c]``, ``W[c]``, ``EN[c]``, the landed count
+and the held report of ``c``. Nothing of another context changes. Reset has
+the same effect on every context.
+
+10 Assertions
+=============
+
+The module carries the assertions below.
+
+.. list-table:: Assertions
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_pair_lat``
+     - elaboration, ``LEAD * SC >= PAIR_LAT + 1``
+   * - ``a_owner_taps``
+     - the taps of ``c`` change only by a landing update issued in a slot of
+       ``c``, a command of ``c``, a rotation of ``c`` or a clear of ``c``
+   * - ``a_issue_owner``
+     - an update is issued only in an owned slot for its owner
+   * - ``a_no_land_cleared``
+     - no update of ``c`` lands within ``L`` cycles after a clear of ``c``
+   * - ``a_load_ok``
+     - ``load`` only with ``load_ok``
+   * - ``a_swap_after_load``
+     - ``swap`` only in the cycle after a ``load`` of the same context
+   * - ``a_buf_count``
+     - a slot buffer never holds more than ``SC`` entries
