@@ -183,11 +183,11 @@ module osd_demap_acc
   // the energy accumulators never wrap within a superframe
   a_ee_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(valid && !sof && !clear) || !(((EE_W + 1)'(sf_ee_q) + (EE_W + 1)'(beat_err)) >> EE_W));
+    !(valid && !sof && !clear) || ((((EE_W + 1)'(sf_ee_q) + (EE_W + 1)'(beat_err)) >> EE_W) == '0));
 
   a_es_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(valid && !sof && !clear) || !(((ES_W + 1)'(sf_es_q) + (ES_W + 1)'(weight)) >> ES_W));
+    !(valid && !sof && !clear) || ((((ES_W + 1)'(sf_es_q) + (ES_W + 1)'(weight)) >> ES_W) == '0));
 `endif
 
 endmodule

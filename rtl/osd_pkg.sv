@@ -2,6 +2,9 @@
 // osd_pkg.sv : build configuration, widths and shared types
 // =============================================================================
 
+// Not every build uses every constant, for example the latency figures
+// are read by testbenches and assertions only.
+/* verilator lint_off UNUSEDPARAM */
 package osd_pkg;
 
   // ---------------------------------------------------------------------------
@@ -337,11 +340,5 @@ package osd_pkg;
     logic [15:0]             sf_count;     // superframes since the context left OFF
   } osd_status_t;
 
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  function automatic int unsigned beats_per_sf(input osd_cfg_t cfg);
-    return SF_SYMBOLS / cfg.p;
-  endfunction
-
 endpackage
+/* verilator lint_on UNUSEDPARAM */
