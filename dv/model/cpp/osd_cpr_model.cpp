@@ -1,0 +1,444 @@
+// =============================================================================
+// osd_cpr_model.cpp : cycle model of osd_cpr
+// =============================================================================
+
+#include "osd_cpr_model.h"
+
+#include <cmath>
+
+namespace osd_model {
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Constant tables
+// -----------------------------------------------------------------------------
+const int BPS_C[16] = {1024, 1019, 1004, 980, 946, 903, 851, 792, 724, 650, 569, 483, 392, 297, 200, 100};
+const int BPS_S[16] = {0, 100, 200, 297, 392, 483, 569, 650, 724, 792, 851, 903, 946, 980, 1004, 1019};
+const int CORDIC_A[10] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20};
+
+const std::array<int, 1024>& cos_table() {
+  static std::array<int, 1024> table = [] {
+    std::array<int, 1024> t{};
+    for (int i = 0; i < 1024; i++) t[i] = static_cast<int>(std::lround(1024.0 * std::cos(2.0 * M_PI * (i + 0.5) / 1024.0)));
+    return t;
+  }();
+  return table;
+}
+
+int64_t asr(int64_t v, int s) { return v >> s; }
+
+uint32_t dist(int64_t a) {
+  int64_t e;
+  if (a >= 256) e = a - 384;
+  else if (a >= 0) e = a - 128;
+  else if (a >= -256) e = a + 128;
+  else e = a + 384;
+  if (e < 0) e = -e;
+  return static_cast<uint32_t>(e > 127 ? 127 : e);
+}
+
+int64_t level(int64_t a, bool mod16) {
+  if (!mod16) return a >= 0 ? 384 : -384;
+  if (a >= 256) return 384;
+  if (a >= 0) return 128;
+  if (a >= -256) return -128;
+  return -384;
+}
+
+int64_t neg_sat(int64_t v) { return v == -2048 ? 2047 : -v; }
+
+Cplx quadrant(const Cplx& z, int q) {
+  switch (q & 3) {
+    case 1: return Cplx(z.im, neg_sat(z.re));
+    case 2: return Cplx(neg_sat(z.re), neg_sat(z.im));
+    case 3: return Cplx(neg_sat(z.im), z.re);
+    default: return z;
+  }
+}
+
+int log2i(int v) {
+  int r = 0;
+  while ((1 << r) < v) r++;
+  return r;
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+Cpr::Cpr(int p) : p_(p), l_((15 + p - 1) / p) { reset(); }
+
+void Cpr::reset() {
+  uint64_t keep = cycle_;
+  syms_.clear();
+  sym_base_ = 0;
+  beats_.clear();
+  entered_ = 0;
+  have_cfg_ = false;
+  epoch_ = false;
+  cfg_ = CprCfg();
+  for (int a = 0; a < 2; a++)
+    for (int b = 0; b < 2; b++)
+      for (int k = 0; k < 2; k++) {
+        jacc_[a][b][k] = (a == b && k == 0) ? (1 << 17) : 0;
+        j16_[a][b][k] = (a == b && k == 0) ? (1 << 14) : 0;
+      }
+  init_ = true;
+  psi_last_[0] = psi_last_[1] = 0;
+  phi_last_[0] = phi_last_[1] = 0;
+  swap_ = false;
+  quad_[0] = quad_[1] = 0;
+  clear_slip();
+  ft_word_ = 0;
+  cycle_ = keep;
+}
+
+void Cpr::clear_slip() {
+  for (int i = 0; i < 2; i++) {
+    turn_[i] = 0;
+    cnt_[i] = 0;
+    last_[i] = 0;
+    pend_[i] = false;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Entry: tracker output and per-symbol terms
+// -----------------------------------------------------------------------------
+void Cpr::enter(const EqBeat& in, uint64_t c) {
+  Beat b;
+  b.in = in;
+  b.cfg = cfg_;
+  b.first_sym = sym_base_ + syms_.size();
+  uint32_t w = cfg_.cpr_window == 0 ? 1 : (cfg_.cpr_window > 32 ? 32 : cfg_.cpr_window);
+  for (int j = 0; j < p_; j++) {
+    Sym s{};
+    s.s[0] = in.x[j];
+    s.s[1] = in.y[j];
+    s.window = w;
+    for (int p = 0; p < 2; p++) {
+      int64_t tre = 0, tim = 0;
+      for (int q = 0; q < 2; q++) {
+        tre += j16_[p][q][0] * s.s[q].re - j16_[p][q][1] * s.s[q].im;
+        tim += j16_[p][q][0] * s.s[q].im + j16_[p][q][1] * s.s[q].re;
+      }
+      s.u[p] = Cplx(sat(asr(tre + (1 << 13), 14), 12), sat(asr(tim + (1 << 13), 14), 12));
+      Cplx v(sat(asr(tre + (1 << 16), 17), 8), sat(asr(tim + (1 << 16), 17), 8));
+      for (int k = 0; k < 16; k++) {
+        int64_t a = asr(s.u[p].re * BPS_C[k] + s.u[p].im * BPS_S[k] + 512, 10);
+        int64_t bb = asr(s.u[p].im * BPS_C[k] - s.u[p].re * BPS_S[k] + 512, 10);
+        s.m[p][k] = dist(a) + dist(bb);
+      }
+      int64_t wre = asr(v.re * v.re - v.im * v.im + 32, 6);
+      int64_t wim = asr(2 * v.re * v.im + 32, 6);
+      s.g[p] = Cplx(asr(wre * wre - wim * wim + 8, 4), asr(2 * wre * wim + 8, 4));
+    }
+    syms_.push_back(s);
+  }
+  beats_.push_back(b);
+  entered_++;
+
+  // beat b leaves once beat b + L has entered
+  if (entered_ > static_cast<uint64_t>(l_)) {
+    uint64_t index = entered_ - 1 - l_;
+    for (Beat& x : beats_) {
+      if (!x.ready && x.first_sym == index * p_) {
+        x.ready = true;
+        x.t_ready = c;
+      }
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Window estimate and unwrap
+// -----------------------------------------------------------------------------
+int32_t Cpr::raw_estimate(uint64_t n, int pol, bool mod16) const {
+  uint32_t w = sym(n).window;
+  int64_t lo = w >> 1;
+  int64_t hi = (w - 1) >> 1;
+  int64_t first = static_cast<int64_t>(n) - lo;
+  int64_t last = static_cast<int64_t>(n) + hi;
+  if (mod16) {
+    uint64_t best = ~0ull;
+    int k_best = 0;
+    for (int k = 0; k < 16; k++) {
+      uint64_t sum = 0;
+      for (int64_t i = first; i <= last; i++)
+        if (i >= 0) sum += sym(i).m[pol][k];
+      if (sum < best) {
+        best = sum;
+        k_best = k;
+      }
+    }
+    return 1024 * k_best;
+  }
+  int64_t sre = 0, sim = 0;
+  for (int64_t i = first; i <= last; i++)
+    if (i >= 0) {
+      sre += sym(i).g[pol].re;
+      sim += sym(i).g[pol].im;
+    }
+  int64_t x, y;
+  int64_t z;
+  if (sre > 0) {
+    x = sre;
+    y = sim;
+    z = 1 << 15;
+  } else {
+    x = -sre;
+    y = -sim;
+    z = 0;
+  }
+  for (int i = 0; i < 10; i++) {
+    int64_t nx, ny;
+    if (y >= 0) {
+      nx = x + asr(y, i);
+      ny = y - asr(x, i);
+      z += CORDIC_A[i];
+    } else {
+      nx = x - asr(y, i);
+      ny = y + asr(x, i);
+      z -= CORDIC_A[i];
+    }
+    x = sext(static_cast<uint64_t>(nx), 24);
+    y = sext(static_cast<uint64_t>(ny), 24);
+    z &= 0xffff;
+  }
+  return static_cast<int32_t>(z >> 2);
+}
+
+void Cpr::unwrap(Beat& b) {
+  bool mod16 = b.cfg.mod16;
+  const auto& cos = cos_table();
+  for (int pol = 0; pol < 2; pol++) {
+    int32_t psi_prev = psi_last_[pol];
+    int32_t phi_prev = phi_last_[pol];
+    int32_t advance = 0;
+    for (int j = 0; j < p_; j++) {
+      int32_t psi = raw_estimate(b.first_sym + j, pol, mod16);
+      int32_t delta;
+      if (init_ && j == 0) {
+        delta = 0;
+        phi_prev = psi;
+      } else {
+        delta = static_cast<int32_t>(sext(static_cast<uint64_t>(psi - psi_prev) & 0x3fff, 14));
+      }
+      int32_t phi = (phi_prev + delta) & 0xffff;
+      advance += delta;
+      b.phi[pol][j] = phi;
+      psi_prev = psi;
+      phi_prev = phi;
+    }
+    psi_last_[pol] = psi_prev;
+    phi_last_[pol] = phi_prev;
+    b.advance += advance;
+  }
+  init_ = false;
+
+  // derotation
+  for (int pol = 0; pol < 2; pol++) {
+    for (int j = 0; j < p_; j++) {
+      const Sym& s = sym(b.first_sym + j);
+      int i = b.phi[pol][j] >> 6;
+      int64_t c = cos[i];
+      int64_t sn = cos[(i - 256 + 1024) % 1024];
+      b.z[pol][j] = Cplx(sat(asr(s.u[pol].re * c + s.u[pol].im * sn + 512, 10), 12),
+                         sat(asr(s.u[pol].im * c - s.u[pol].re * sn + 512, 10), 12));
+    }
+  }
+  b.ref.tag = b.in.tag;
+  b.out.tag = b.in.tag;
+  b.unwrapped = true;
+}
+
+// pilot slip rule, decisions, references, quadrant offsets and swap, T + 21
+void Cpr::finish(Beat& b) {
+  static const int INDEX_OF_CODE[4] = {0, 3, 1, 2};
+  const auto& cos = cos_table();
+  bool framed = b.in.tag.framed;
+  bool mod16 = b.cfg.mod16;
+
+  // pilot rule, before the beat's output is formed
+  int n = b.in.tag.beat_idx * p_;
+  bool slip = false;
+  if (framed && n >= HDR_SYMBOLS && n % PILOT_SPACING == 0) {
+    int limit = cfg_.slip_pilots == 0 ? 1 : static_cast<int>(cfg_.slip_pilots);
+    int steps[2] = {0, 0};
+    for (int o = 0; o < 2; o++) {
+      int m = o ^ (swap_ ? 1 : 0);
+      Cplx w = quadrant(b.z[m][0], (turn_[m] + quad_[m]) & 3);
+      int code = ((w.re < 0) << 1) | (w.im < 0);
+      int pilot = o == 0 ? PILOT_X[(n - HDR_SYMBOLS) / PILOT_SPACING] : PILOT_Y[(n - HDR_SYMBOLS) / PILOT_SPACING];
+      int err = (INDEX_OF_CODE[code] - INDEX_OF_CODE[pilot] + 4) & 3;
+      int step = 0;
+      if (pend_[o]) {
+        step = err == 1 ? 1 : 0;
+        cnt_[o] = 0;
+        last_[o] = 0;
+        pend_[o] = false;
+      } else if (err == 0) {
+        cnt_[o] = 0;
+        last_[o] = 0;
+        pend_[o] = false;
+      } else {
+        int count = err == last_[o] ? (cnt_[o] + 1 > 15 ? 15 : cnt_[o] + 1) : 1;
+        if (count >= limit) {
+          step = err == 3 ? 3 : 1;
+          cnt_[o] = 0;
+          last_[o] = 0;
+          pend_[o] = err == 2;
+        } else {
+          cnt_[o] = count;
+          last_[o] = err;
+          pend_[o] = false;
+        }
+      }
+      steps[o] = step;
+    }
+    for (int o = 0; o < 2; o++) {
+      int m = o ^ (swap_ ? 1 : 0);
+      turn_[m] = (turn_[m] + steps[o]) & 3;
+      if (steps[o] != 0) slip = true;
+    }
+  }
+
+  int j0 = b.in.tag.beat_idx % (p_ / 2);
+  for (int pol = 0; pol < 2; pol++) {
+    int turn = framed ? turn_[pol] : 0;
+    for (int j = 0; j < p_; j++) {
+      Cplx zt = quadrant(b.z[pol][j], turn);
+      uint8_t code = static_cast<uint8_t>(((zt.re < 0) << 1) | (zt.im < 0));
+      if (pol == 0) b.out.quad_x[j] = code;
+      else b.out.quad_y[j] = code;
+      int pick = (j == j0) ? 0 : (j == j0 + p_ / 2 ? 1 : -1);
+      if (pick >= 0) {
+        int i = b.phi[pol][j] >> 6;
+        int64_t c = cos[i];
+        int64_t sn = cos[(i - 256 + 1024) % 1024];
+        Cplx d(level(zt.re, mod16), level(zt.im, mod16));
+        Cplx db = quadrant(d, (4 - turn) & 3);
+        b.ref.ref[pick][pol] = Cplx(sat(asr(db.re * c - db.im * sn + 512, 10), 12),
+                                    sat(asr(db.im * c + db.re * sn + 512, 10), 12));
+      }
+    }
+  }
+  for (int j = 0; j < p_; j++) {
+    Cplx zx = b.z[0][j];
+    Cplx zy = b.z[1][j];
+    if (framed) {
+      zx = quadrant(zx, (turn_[0] + quad_[0]) & 3);
+      zy = quadrant(zy, (turn_[1] + quad_[1]) & 3);
+      if (swap_) std::swap(zx, zy);
+    }
+    b.out.x[j] = zx;
+    b.out.y[j] = zy;
+  }
+  b.out.slip = slip;
+}
+
+// polarization tracker update, T + 27
+void Cpr::track(Beat& b) {
+  int j0 = b.in.tag.beat_idx % (p_ / 2);
+  int picks[2] = {j0, j0 + p_ / 2};
+  for (int p = 0; p < 2; p++)
+    for (int q = 0; q < 2; q++) {
+      int64_t gre = 0, gim = 0;
+      for (int i = 0; i < 2; i++) {
+        const Sym& s = sym(b.first_sym + picks[i]);
+        int64_t ere = b.ref.ref[i][p].re - s.u[p].re;
+        int64_t eim = b.ref.ref[i][p].im - s.u[p].im;
+        gre += ere * s.s[q].re + eim * s.s[q].im;
+        gim += eim * s.s[q].re - ere * s.s[q].im;
+      }
+      jacc_[p][q][0] = sat(jacc_[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 24);
+      jacc_[p][q][1] = sat(jacc_[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
+    }
+}
+
+// -----------------------------------------------------------------------------
+// One cycle
+// -----------------------------------------------------------------------------
+CprOut Cpr::step(const CprIn& in) {
+  CprOut out;
+  uint64_t c = cycle_;
+  out.ft_word = ft_word_;
+  bool tracking = in.state == 3 || in.state == 4;
+  bool wipe = in.clear || in.cma_entry;
+
+  // J16 follows the Jacc held in this cycle
+  int64_t jacc_held[2][2][2];
+  for (int a = 0; a < 2; a++)
+    for (int q = 0; q < 2; q++)
+      for (int k = 0; k < 2; k++) jacc_held[a][q][k] = jacc_[a][q][k];
+
+  // scheduled steps of beats whose window is complete
+  for (Beat& b : beats_) {
+    if (!b.ready) continue;
+    uint64_t t = b.t_ready;
+    if (c == t + 16) unwrap(b);
+    if (c == t + 19 && tracking && !wipe) {
+      int64_t term = asr(static_cast<int64_t>(b.advance) << (14 - log2i(p_)), static_cast<int>(cfg_.ft_gain));
+      ft_word_ = sat(ft_word_ + term, 32);
+    }
+    if (c == t + 21) finish(b);
+    if (c == t + 24) {
+      out.valid = true;
+      out.beat = b.out;
+      out.ref = b.ref;
+    }
+    if (c == t + 27 && tracking && !wipe) track(b);
+  }
+  while (!beats_.empty() && beats_.front().ready && c >= beats_.front().t_ready + 27) beats_.pop_front();
+
+  // symbol history older than every window still needed
+  uint64_t keep_from = beats_.empty() ? sym_base_ + syms_.size() : beats_.front().first_sym;
+  while (!syms_.empty() && sym_base_ + 64 < keep_from) {
+    syms_.pop_front();
+    sym_base_++;
+  }
+
+  // J16 register
+  for (int a = 0; a < 2; a++)
+    for (int q = 0; q < 2; q++)
+      for (int k = 0; k < 2; k++) j16_next_[a][q][k] = sat(asr(jacc_held[a][q][k] + 4, 3), 16);
+
+  // inputs of this cycle
+  if (in.clear) {
+    reset();
+    cycle_ = c + 1;
+    return out;
+  }
+  if (in.valid) {
+    if (!have_cfg_ || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
+    have_cfg_ = true;
+    epoch_ = in.beat.tag.cfg_epoch;
+    enter(in.beat, c);
+  }
+  if (in.cma_entry) {
+    for (int a = 0; a < 2; a++)
+      for (int q = 0; q < 2; q++)
+        for (int k = 0; k < 2; k++) {
+          jacc_[a][q][k] = (a == q && k == 0) ? (1 << 17) : 0;
+          j16_next_[a][q][k] = (a == q && k == 0) ? (1 << 14) : 0;
+        }
+    init_ = true;
+    ft_word_ = 0;
+    swap_ = false;
+    quad_[0] = quad_[1] = 0;
+    clear_slip();
+  } else if (in.sync.valid) {
+    swap_ = in.sync.swap;
+    quad_[0] = in.sync.quad_x;
+    quad_[1] = in.sync.quad_y;
+  }
+  for (int a = 0; a < 2; a++)
+    for (int q = 0; q < 2; q++)
+      for (int k = 0; k < 2; k++) j16_[a][q][k] = j16_next_[a][q][k];
+  cycle_ = c + 1;
+  return out;
+}
+
+}  // namespace osd_model

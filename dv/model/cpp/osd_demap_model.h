@@ -1,0 +1,108 @@
+// =============================================================================
+// osd_demap_model.h : cycle model of osd_demap
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <deque>
+
+#include "osd_model.h"
+
+namespace osd_model {
+
+// active control set fields read by osd_demap
+struct DemapCfg {
+  bool mod16 = false;
+  uint32_t llr_scale = 32;
+  int32_t snr_thresh = 0x0a00;
+  uint32_t hdr_thresh = 0x60;
+};
+
+// inputs of one cycle
+struct DemapIn {
+  bool valid = false;
+  CprBeat beat;
+  DemapCfg cfg;
+  uint32_t state = 0;
+  bool clear = false;
+  bool snr_win_start = false;
+  uint32_t lock_count = 0;
+  uint32_t lol_count = 0;
+  bool buf_error = false;
+  bool wd_expired = false;
+};
+
+// outputs of one cycle
+struct DemapOut {
+  bool llr_valid = false;
+  LlrBeat llr;
+  bool sts_valid = false;
+  StatusRecord sts;
+  bool win_done = false;
+  bool win_pass = false;
+};
+
+class Demap {
+ public:
+  explicit Demap(int p);
+
+  // one clock cycle: outputs of the cycle from the state, then the inputs
+  DemapOut step(const DemapIn& in);
+  void reset();
+
+  // arithmetic, public for the self-test
+  static int metric(int64_t x, bool mod16, int b);
+  static int llr_value(int64_t metric, uint32_t scale, bool* saturated);
+  static int32_t snr_db(uint64_t ee, uint64_t es);
+
+ private:
+  struct Acc {
+    uint64_t ee = 0;
+    uint64_t es = 0;
+    uint32_t hdr = 0;
+    uint32_t slips = 0;
+    bool sat = false;
+    bool framed = false;
+    bool mod16 = false;
+    uint32_t hdr_thresh = 0;
+  };
+
+  struct Entry {
+    uint64_t cycle = 0;
+    CprBeat beat;
+    DemapCfg cfg;
+    uint32_t window = 0;   // window number, 0 outside every window
+    uint32_t state = 0;
+  };
+
+  void accumulate(const Entry& e, Acc& acc, bool count_frame) const;
+  LlrBeat llrs(const Entry& e) const;
+  StatusRecord status(bool cut, const Acc& snap, const DemapIn& in);
+
+  int p_;
+  int last_;
+  uint64_t cycle_ = 0;
+  std::deque<Entry> pipe_;
+  std::array<Acc, 8> hist_{};   // stage 5 contents by cycle, modulo 8
+  Acc acc_;
+  bool have_cfg_ = false;
+  bool epoch_ = false;
+  DemapCfg cfg_;
+  bool open_ = false;
+  bool open_mod16_ = false;
+  bool close_next_ = false;
+  bool wd_prev_ = false;
+  uint32_t sf_count_ = 0;
+  uint32_t slip_count_ = 0;
+  bool err_buf_ = false;
+  bool err_wd_ = false;
+  bool sts_pending_ = false;
+  StatusRecord sts_next_;
+  bool win_open_ = false;
+  uint32_t win_seq_ = 0;
+  uint32_t win_count_ = 0;
+  Acc win_;
+};
+
+}  // namespace osd_model

@@ -1,0 +1,144 @@
+// =============================================================================
+// test_model.cpp : self-test of the model against hand-worked values
+// =============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+#include <vector>
+
+#include "osd_demap_model.h"
+
+using namespace osd_model;
+
+namespace {
+
+int failures = 0;
+
+void expect(bool ok, const char* what, long got, long want) {
+  if (!ok) {
+    std::printf("FAIL %s: got %ld, expected %ld\n", what, got, want);
+    failures++;
+  }
+}
+
+#define EXPECT_EQ(a, b) expect((a) == (b), #a, static_cast<long>(a), static_cast<long>(b))
+
+// point of symbol code {b_i, b_q} scaled by level
+Cplx corner(uint8_t code) { return Cplx(code & 2 ? -384 : 384, code & 1 ? -384 : 384); }
+
+}  // namespace
+
+int main() {
+  // -------------------------------------------------------------------------
+  // Metrics and rounding, section 4 of the osd_demap document
+  // -------------------------------------------------------------------------
+  EXPECT_EQ(Demap::metric(100, false, 0), 300);
+  EXPECT_EQ(Demap::metric(-7, false, 1), -21);
+  EXPECT_EQ(Demap::metric(55, false, 2), 0);
+  EXPECT_EQ(Demap::metric(300, true, 0), 344);
+  EXPECT_EQ(Demap::metric(-300, true, 1), -344);
+  EXPECT_EQ(Demap::metric(256, true, 0), 256);
+  EXPECT_EQ(Demap::metric(-10, true, 2), -246);
+  EXPECT_EQ(Demap::metric(384, true, 3), 128);
+
+  bool sat = false;
+  EXPECT_EQ(Demap::llr_value(344, 32, &sat), 3);   // 11008 + 2048 >> 12
+  EXPECT_EQ(sat, false);
+  EXPECT_EQ(Demap::llr_value(64, 32, nullptr), 1);  // 2048 + 2048 = 4096, tie up
+  EXPECT_EQ(Demap::llr_value(-64, 32, nullptr), -1);  // -2048 + 2047 >> 12 = -1, tie away
+  EXPECT_EQ(Demap::llr_value(-63, 32, nullptr), 0);
+  EXPECT_EQ(Demap::llr_value(63, 32, nullptr), 0);
+  EXPECT_EQ(Demap::llr_value(3 * 2047, 255, &sat), 31);
+  EXPECT_EQ(sat, true);
+  EXPECT_EQ(Demap::llr_value(-3 * 2048, 255, &sat), -31);
+  EXPECT_EQ(sat, true);
+  EXPECT_EQ(Demap::llr_value(31 * 128, 32, &sat), 31);
+  EXPECT_EQ(sat, false);
+  EXPECT_EQ(Demap::llr_value(32 * 128, 32, &sat), 31);
+  EXPECT_EQ(sat, true);
+
+  // -------------------------------------------------------------------------
+  // Logarithm, section 6.2: Es 2 units per symbol, Ee 1 per symbol gives
+  // 10 log10(2 D^2) which is 45.15 dB, ETAB and MTAB by hand
+  // -------------------------------------------------------------------------
+  // Es = 2: e 1, f 0 -> ETAB[15] + MTAB[0], ETAB[15] = round(770.64 * 15)
+  // = 11560; Ee = 1: e 0, f 0 -> ETAB[0] + MTAB[0], MTAB cancels
+  EXPECT_EQ(Demap::snr_db(1, 2), 11560);
+  // Ee = 0 is taken as 1
+  EXPECT_EQ(Demap::snr_db(0, 2), 11560);
+  // Ee = 2^14 * 2, Es = 2: 0 dB
+  EXPECT_EQ(Demap::snr_db(1u << 15, 2), 0);
+  // Ee = 3 * 2^20: e 21, f 64: 256*10*log10(1.50390625) = 453.7 -> 454
+  // Es = 3 * 2^6: e 7, f 64 -> same mantissa, so SNR = ETAB[21] - ETAB[21] = 0
+  EXPECT_EQ(Demap::snr_db(3u << 20, 3u << 6), 0);
+
+  // -------------------------------------------------------------------------
+  // One clean superframe at P = 4, one beat per cycle: header matched,
+  // QPSK, sent with TLAST, status one cycle after TLAST
+  // -------------------------------------------------------------------------
+  const int p = 4;
+  Demap dm(p);
+  std::vector<LlrBeat> llrs;
+  std::vector<StatusRecord> records;
+  long last_cycle = -1;
+  long status_cycle = -1;
+  for (int cycle = 0; cycle < SF_SYMBOLS / p + 12; cycle++) {
+    DemapIn in;
+    in.state = 4;
+    int b = cycle;
+    if (b < SF_SYMBOLS / p) {
+      in.valid = true;
+      in.beat.tag.beat_idx = b;
+      in.beat.tag.sof = b == 0;
+      in.beat.tag.framed = true;
+      in.beat.tag.track = true;
+      for (int j = 0; j < p; j++) {
+        int n = b * p + j;
+        in.beat.x[j] = n < 64 ? corner(HDR_X[n]) : Cplx(390, -380);
+        in.beat.y[j] = n < 64 ? corner(HDR_Y[n]) : Cplx(-384, 384);
+      }
+    }
+    DemapOut out = dm.step(in);
+    if (out.llr_valid) {
+      llrs.push_back(out.llr);
+      if (out.llr.last) last_cycle = cycle;
+    }
+    if (out.sts_valid) {
+      records.push_back(out.sts);
+      status_cycle = cycle;
+    }
+  }
+  EXPECT_EQ(llrs.size(), static_cast<size_t>(SF_SYMBOLS / p));
+  EXPECT_EQ(records.size(), 1u);
+  EXPECT_EQ(last_cycle, SF_SYMBOLS / p - 1 + 8);   // DEMAP_LAT
+  EXPECT_EQ(status_cycle, last_cycle + 1);
+  if (!llrs.empty()) {
+    EXPECT_EQ(llrs.front().sof, true);
+    EXPECT_EQ(llrs.front().payload, 0u);
+    EXPECT_EQ(llrs.back().last, true);
+    // 3 * 390 * 32 / 4096 = 9.14 -> 9, 3 * -380 * 32 / 4096 = -8.9 -> -9
+    EXPECT_EQ(llrs.back().llr[0][0][0], 9);
+    EXPECT_EQ(llrs.back().llr[0][0][1], -9);
+    EXPECT_EQ(llrs.back().payload, 0xfu);
+  }
+  if (!records.empty()) {
+    const StatusRecord& r = records.front();
+    EXPECT_EQ(r.sf_count, 1u);
+    EXPECT_EQ(r.hdr_matches, 128u);
+    EXPECT_EQ(r.hdr_miss, false);
+    EXPECT_EQ(r.framed, true);
+    EXPECT_EQ(r.cut, false);
+    // payload symbols 8192 - 64 - 254 = 7874 per output; Es 18 per symbol,
+    // Ee 36 + 16 on X and 0 on Y
+    int64_t es = 7874 * 2 * 18;
+    int64_t ee = 7874 * 52;
+    EXPECT_EQ(r.snr, Demap::snr_db(static_cast<uint64_t>(ee), static_cast<uint64_t>(es)));
+  }
+
+  if (failures != 0) {
+    std::printf("model self-test: %d failures\n", failures);
+    return 1;
+  }
+  std::printf("model self-test passed\n");
+  return 0;
+}

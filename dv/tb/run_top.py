@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_top.py : build tb_osd and run the top-level test list
+# =============================================================================
+"""Runs dv/tests/top.list, or the tests named on the command line.
+
+    python3 dv/tb/run_top.py --build build/top [--jobs 2] [test ...]
+
+Each parameter set of the list is built once.  Case files are made by
+dv/tests/gen_cases.py for that set in the build folder.  The isolation test
+runs twice: the first run writes the chosen context's streams, the second
+disturbs the other contexts and compares.  A test passes when its log has a
+line "TEST PASSED"; every other outcome fails.
+"""
+
+import argparse
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def read_list():
+    tests = []
+    for line in (ROOT / "dv" / "tests" / "top.list").read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, build, *plusargs = line.split()
+        tests.append((name, tuple(int(v) for v in build.split(",")), plusargs))
+    return tests
+
+
+def build(out, params, jobs):
+    nsc, p, ntaps, slot_cycles, lead = params
+    mdir = out / f"tb_{nsc}_{p}_{ntaps}_{slot_cycles}_{lead}"
+    exe = mdir / "Vtb_osd"
+    rtl = [line for line in (ROOT / "rtl" / "osd.f").read_text().split() if line]
+    packages = [str(f.relative_to(ROOT)) for f in sorted((ROOT / "rtl").glob("*_pkg.sv"))
+                if str(f.relative_to(ROOT)) not in rtl]
+    first = [f for f in rtl if f.endswith("_pkg.sv")]
+    files = first + packages + [f for f in rtl if not f.endswith("_pkg.sv")]
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "-y", "rtl", *files,
+           "-f", "dv/tb/tb.f", "-CFLAGS", f"-std=c++17 -O1 -I{ROOT}/dv/model/cpp",
+           "--top-module", "tb_osd", f"-GNSC={nsc}", f"-GP={p}", f"-GNTAPS={ntaps}",
+           f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}", "-Mdir", str(mdir),
+           "-o", "Vtb_osd", "--build-jobs", str(jobs)]
+    mdir.mkdir(parents=True, exist_ok=True)
+    with open(mdir / "build.log", "w") as log:
+        ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+    return exe if ok and exe.exists() else None
+
+
+def cases(out, params, names):
+    nsc, p = params[0], params[1]
+    folder = out / f"cases_{nsc}_{p}"
+    missing = [n for n in names if not (folder / f"{n}.sc0.stim").exists()]
+    if missing:
+        subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / "gen_cases.py"), "--nsc", str(nsc),
+                        "--p", str(p), "--superframes", "10", "--out", str(folder), *missing],
+                       cwd=ROOT, check=True)
+    return folder
+
+
+def run(exe, args, log):
+    with open(log, "w") as f:
+        subprocess.run([str(exe), *args], cwd=exe.parent, stdout=f, stderr=subprocess.STDOUT)
+    return any(line.startswith("TEST PASSED") for line in log.read_text().splitlines())
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "top")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("tests", nargs="*")
+    opts = parser.parse_args()
+    out = opts.build.resolve()
+    tests = [t for t in read_list() if not opts.tests or t[0] in opts.tests]
+    exes = {}
+    results = []
+    for name, params, plusargs in tests:
+        if params not in exes:
+            exes[params] = build(out, params, opts.jobs)
+        exe = exes[params]
+        if exe is None:
+            results.append((name, "FAIL (build)"))
+            continue
+        args = list(plusargs)
+        case = [a.split("=", 1)[1] for a in args if a.startswith("+case=")]
+        if case:
+            args.append(f"+case_dir={cases(out, params, case)}")
+        log = out / f"{name}.log"
+        if "+test=isolation" in args:
+            dump = out / f"{name}.ref.txt"
+            ok = run(exe, args + ["+iso_variant=0", f"+dump={dump}"], out / f"{name}.ref.log")
+            ok = ok and run(exe, args + ["+iso_variant=1", f"+iso_ref={dump}"], log)
+        else:
+            ok = run(exe, args, log)
+        results.append((name, "PASS" if ok else "FAIL"))
+    for name, result in results:
+        print(f"{name:24s} {result}")
+    return 0 if all(r == "PASS" for _, r in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
