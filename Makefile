@@ -17,7 +17,7 @@ VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test test-unit test-py frames $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab test test-unit test-py cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -37,9 +37,11 @@ lint:
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
+# The default build is checked module by module, and the reduced build flat.
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_TOP=osd_top ELAB_FLAT=0 TMPDIR=/tmp yosys -q -l $(BUILD)/elab/default.log -c syn/elab.tcl
+	ELAB_TOP=osd_top_reduced ELAB_FLAT=1 TMPDIR=/tmp yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Unit testbenches: dv/unit/<unit>/tb_<unit>.sv, extra sources in extra.f
@@ -60,4 +62,32 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 test-unit: $(addprefix unit-,$(UNITS))
 
-test: test-unit
+# -----------------------------------------------------------------------------
+# Python models, held to theory
+# -----------------------------------------------------------------------------
+PYTEST       := $(PYTHON) -m pytest -q -p no:cacheprovider -rxXf
+
+test-py:
+	mkdir -p $(BUILD)/py
+	cd dv/model && ( $(PYTEST) test_osd_float_rx.py > ../../$(BUILD)/py/float_rx.log 2>&1; \
+	  echo $$? > ../../$(BUILD)/py/float_rx.rc ) & \
+	cd dv/model && ( $(PYTEST) test_osd_chan.py test_osd_cases.py > ../../$(BUILD)/py/chan.log 2>&1; \
+	  echo $$? > ../../$(BUILD)/py/chan.rc ) & \
+	wait
+	cat $(BUILD)/py/float_rx.log $(BUILD)/py/chan.log
+	test "$$(cat $(BUILD)/py/float_rx.rc)" = 0 && test "$$(cat $(BUILD)/py/chan.rc)" = 0
+
+# -----------------------------------------------------------------------------
+# Stimulus cases for a build
+# -----------------------------------------------------------------------------
+CASE_NSC     ?= 4
+CASE_P       ?= 8
+
+cases:
+	$(PYTHON) dv/tests/gen_cases.py --nsc $(CASE_NSC) --p $(CASE_P) --out $(BUILD)/cases/nsc$(CASE_NSC)_p$(CASE_P)
+
+test: test-unit test-py
+
+ci: lint elab test
+
+include dv/mutants/mutants.mk

@@ -1,0 +1,51 @@
+# =============================================================================
+# mutants.mk : mutant runs, included by the main Makefile
+# =============================================================================
+# The rows of the table are deliberate test bugs, applied to copies of rtl/.
+# `mutants` runs the rows of the units in ci_units.txt and `mutants-all` runs
+# every row. Each row builds with one C++ job, so run make with -j2 at most
+# on a shared machine.
+
+MUT_TABLE    := dv/mutants/mutants.tsv
+MUT_CI_FILE  := dv/mutants/ci_units.txt
+MUT_BUILD    ?= $(BUILD)/mutants
+MUT_SCRIPT   := scripts/mutants_run.sh
+
+MUT_CI_UNITS := $(shell grep -v '^\s*\#' $(MUT_CI_FILE) 2>/dev/null)
+MUT_ROWS     := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1 ":" $$2}' \
+                  $(MUT_TABLE) 2>/dev/null)
+MUT_ALL_IDS  := $(foreach r,$(MUT_ROWS),$(firstword $(subst :, ,$(r))))
+MUT_CI_IDS   := $(foreach r,$(MUT_ROWS),$(if $(filter $(lastword $(subst :, ,$(r))),\
+                  $(MUT_CI_UNITS)),$(firstword $(subst :, ,$(r)))))
+MUT_ALL_UNITS := $(sort $(foreach r,$(MUT_ROWS),$(lastword $(subst :, ,$(r)))))
+
+.PHONY: mutants mutants-all
+
+# -----------------------------------------------------------------------------
+# One row, and one unmutated run per unit
+# -----------------------------------------------------------------------------
+mutant-%:
+	MUT_BUILD=$(MUT_BUILD) $(MUT_SCRIPT) $* $(MUT_TABLE)
+
+mutant-base-%:
+	MUT_BUILD=$(MUT_BUILD) $(MUT_SCRIPT) --baseline $*
+
+# -----------------------------------------------------------------------------
+# Summary, every run row must be killed and every baseline must pass
+# -----------------------------------------------------------------------------
+define mut_summary
+	@test -f $(MUT_TABLE) || { echo "mutants: no table $(MUT_TABLE)"; exit 1; }
+	@test -n "$(1)" || { echo "mutants: no rows selected"; exit 1; }
+	@cat $(foreach i,$(1),$(MUT_BUILD)/$(i)/result.tsv) > $(MUT_BUILD)/$(2).tsv
+	@column -t -s $$'\t' $(MUT_BUILD)/$(2).tsv
+	@awk -F'\t' '($$1 ~ /^base-/ && $$3 != "survived") || \
+	  ($$1 !~ /^base-/ && $$3 != "killed") {bad++} \
+	  END {if (bad) {print "mutants: " bad " run(s) not as required"; exit 1}}' \
+	  $(MUT_BUILD)/$(2).tsv
+endef
+
+mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(addprefix mutant-,$(MUT_CI_IDS))
+	$(call mut_summary,$(addprefix base-,$(MUT_CI_UNITS)) $(MUT_CI_IDS),results-ci)
+
+mutants-all: $(addprefix mutant-base-,$(MUT_ALL_UNITS)) $(addprefix mutant-,$(MUT_ALL_IDS))
+	$(call mut_summary,$(addprefix base-,$(MUT_ALL_UNITS)) $(MUT_ALL_IDS),results-all)
