@@ -17,7 +17,7 @@ VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab test test-unit test-py cases frames $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab elab-full test test-unit test-py cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -37,11 +37,15 @@ lint:
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
-# The default build is checked module by module, and the reduced build flat.
+# CI checks a reduced build flat. The default build takes about ten minutes
+# and 12 GB flat, so it has its own target.
 elab:
 	mkdir -p $(BUILD)/elab
-	ELAB_TOP=osd_top ELAB_FLAT=0 TMPDIR=/tmp yosys -q -l $(BUILD)/elab/default.log -c syn/elab.tcl
 	ELAB_TOP=osd_top_reduced ELAB_FLAT=1 TMPDIR=/tmp yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=osd_top ELAB_FLAT=1 TMPDIR=/tmp yosys -q -l $(BUILD)/elab/default.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Unit testbenches: dv/unit/<unit>/tb_<unit>.sv, extra sources in extra.f

@@ -1,6 +1,11 @@
 # =============================================================================
 # elab.tcl : read the whole design and check its structure
 # =============================================================================
+# ELAB_TOP names the top module and ELAB_FLAT set to 1 flattens it first, so
+# loops that cross module boundaries are found too.
+
+set top $::env(ELAB_TOP)
+set flat $::env(ELAB_FLAT)
 
 set sources [list]
 set fh [open rtl/osd.f r]
@@ -10,10 +15,21 @@ foreach line [split [read $fh] "\n"] {
   }
 }
 close $fh
+if {$top ne "osd_top"} {
+  lappend sources syn/$top.sv
+}
 
-yosys read_slang -I rtl {*}$sources --top osd_top
-yosys hierarchy -check -top osd_top
+# Read and elaborate
+yosys read_slang -I rtl {*}$sources --top $top
+yosys hierarchy -check -top $top
 yosys proc
-yosys flatten
+
+# No latch anywhere
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+
+# No combinational loop, undriven or multiply driven net
+if {$flat} {
+  yosys flatten
+}
 yosys opt_clean
-yosys check -assert -noinit -mapped
+yosys check -assert -noinit

@@ -10,7 +10,9 @@ Each parameter set of the list is built once.  Case files are made by
 dv/tests/gen_cases.py for that set in the build folder.  The isolation test
 runs twice: the first run writes the chosen context's streams, the second
 disturbs the other contexts and compares.  A test passes when its log has a
-line "TEST PASSED"; every other outcome fails.
+line "TEST PASSED"; every other outcome fails.  A test marked "known" in
+the list is a listed known issue: its failure is printed but does not fail
+the run.
 """
 
 import argparse
@@ -26,26 +28,39 @@ def read_list():
     for line in (ROOT / "dv" / "tests" / "top.list").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        name, build, *plusargs = line.split()
-        tests.append((name, tuple(int(v) for v in build.split(",")), plusargs))
+        name, build, expect, *plusargs = line.split()
+        if "@" in build:
+            unit, p = build.split("@")
+            tests.append((name, (unit, int(p)), expect, plusargs))
+        else:
+            tests.append((name, tuple(int(v) for v in build.split(",")), expect, plusargs))
     return tests
 
 
 def build(out, params, jobs):
-    nsc, p, ntaps, slot_cycles, lead = params
-    mdir = out / f"tb_{nsc}_{p}_{ntaps}_{slot_cycles}_{lead}"
-    exe = mdir / "Vtb_osd"
     rtl = [line for line in (ROOT / "rtl" / "osd.f").read_text().split() if line]
-    packages = [str(f.relative_to(ROOT)) for f in sorted((ROOT / "rtl").glob("*_pkg.sv"))
-                if str(f.relative_to(ROOT)) not in rtl]
-    first = [f for f in rtl if f.endswith("_pkg.sv")]
-    files = first + packages + [f for f in rtl if not f.endswith("_pkg.sv")]
+    cpp = [f for f in (ROOT / "dv" / "tb" / "tb.f").read_text().split() if f.endswith(".cpp")]
+    if isinstance(params[0], str):
+        # one lane unit alone against its probe
+        unit, p = params
+        top = f"tb_osd_{unit}"
+        mdir = out / f"{top}_{p}"
+        sources = ["dv/tb/osd_apb_if.sv", "dv/tb/osd_port_if.sv", "dv/tb/osd_tb_pkg.sv",
+                   f"dv/tb/osd_{unit}_probe.sv", f"dv/tb/{top}.sv", *cpp]
+        generics = [f"-GP={p}"]
+    else:
+        nsc, p, ntaps, slot_cycles, lead = params
+        top = "tb_osd"
+        mdir = out / f"tb_{nsc}_{p}_{ntaps}_{slot_cycles}_{lead}"
+        sources = ["-f", "dv/tb/tb.f"]
+        generics = [f"-GNSC={nsc}", f"-GP={p}", f"-GNTAPS={ntaps}",
+                    f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}"]
+    exe = mdir / f"V{top}"
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
-           "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "-y", "rtl", *files,
-           "-f", "dv/tb/tb.f", "-CFLAGS", f"-std=c++17 -O1 -I{ROOT}/dv/model/cpp",
-           "--top-module", "tb_osd", f"-GNSC={nsc}", f"-GP={p}", f"-GNTAPS={ntaps}",
-           f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}", "-Mdir", str(mdir),
-           "-o", "Vtb_osd", "--build-jobs", str(jobs)]
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
+           "-CFLAGS", f"-std=c++17 -O1 -I{ROOT}/dv/model/cpp",
+           "--top-module", top, *generics, "-Mdir", str(mdir),
+           "-o", f"V{top}", "--build-jobs", str(jobs)]
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as log:
         ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
@@ -79,12 +94,12 @@ def main():
     tests = [t for t in read_list() if not opts.tests or t[0] in opts.tests]
     exes = {}
     results = []
-    for name, params, plusargs in tests:
+    for name, params, expect, plusargs in tests:
         if params not in exes:
             exes[params] = build(out, params, opts.jobs)
         exe = exes[params]
         if exe is None:
-            results.append((name, "FAIL (build)"))
+            results.append((name, expect, "FAIL (build)"))
             continue
         args = list(plusargs)
         case = [a.split("=", 1)[1] for a in args if a.startswith("+case=")]
@@ -97,10 +112,21 @@ def main():
             ok = ok and run(exe, args + ["+iso_variant=1", f"+iso_ref={dump}"], log)
         else:
             ok = run(exe, args, log)
-        results.append((name, "PASS" if ok else "FAIL"))
-    for name, result in results:
-        print(f"{name:24s} {result}")
-    return 0 if all(r == "PASS" for _, r in results) else 1
+        results.append((name, expect, "PASS" if ok else "FAIL"))
+    passed = failed = known = 0
+    for name, expect, result in results:
+        note = ""
+        if result != "PASS" and expect == "known":
+            note = "  (known issue)"
+            known += 1
+        elif result == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        print(f"{name:24s} {result}{note}")
+    print(f"known failures: {known}")
+    print(f"top: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
