@@ -17,7 +17,7 @@ VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py cases frames $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -90,8 +90,18 @@ CASE_P       ?= 8
 cases:
 	$(PYTHON) dv/tests/gen_cases.py --nsc $(CASE_NSC) --p $(CASE_P) --out $(BUILD)/cases/nsc$(CASE_NSC)_p$(CASE_P)
 
-test: test-unit test-py
+# -----------------------------------------------------------------------------
+# Top-level tests and lane models, dv/tests/top.list
+# -----------------------------------------------------------------------------
+test-top:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS)
 
-ci: lint elab test
+test: test-unit test-py test-top
+
+# Four builds at a time with two compile jobs each
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) -j4 JOBS=2 test
 
 include dv/mutants/mutants.mk

@@ -16,6 +16,7 @@ the run.
 """
 
 import argparse
+import concurrent.futures
 import pathlib
 import subprocess
 import sys
@@ -92,15 +93,23 @@ def main():
     opts = parser.parse_args()
     out = opts.build.resolve()
     tests = [t for t in read_list() if not opts.tests or t[0] in opts.tests]
-    exes = {}
-    results = []
-    for name, params, expect, plusargs in tests:
-        if params not in exes:
-            exes[params] = build(out, params, opts.jobs)
+    # Build every parameter set at once, sharing the jobs
+    builds = sorted({params for _, params, _, _ in tests}, key=str)
+    share = max(1, opts.jobs // max(1, len(builds)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) or 1) as pool:
+        exes = dict(zip(builds, pool.map(lambda params: build(out, params, share), builds)))
+
+    # Case files first, then every test in parallel
+    for _, params, _, plusargs in tests:
+        case = [a.split("=", 1)[1] for a in plusargs if a.startswith("+case=")]
+        if case and exes[params] is not None:
+            cases(out, params, case)
+
+    def one(test):
+        name, params, expect, plusargs = test
         exe = exes[params]
         if exe is None:
-            results.append((name, expect, "FAIL (build)"))
-            continue
+            return (name, expect, "FAIL (build)")
         args = list(plusargs)
         case = [a.split("=", 1)[1] for a in args if a.startswith("+case=")]
         if case:
@@ -112,7 +121,10 @@ def main():
             ok = ok and run(exe, args + ["+iso_variant=1", f"+iso_ref={dump}"], log)
         else:
             ok = run(exe, args, log)
-        results.append((name, expect, "PASS" if ok else "FAIL"))
+        return (name, expect, "PASS" if ok else "FAIL")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(one, tests))
     passed = failed = known = 0
     for name, expect, result in results:
         note = ""
