@@ -54,6 +54,7 @@ module osd_upd_cap
     osd_sym_t [1:0][1:0]                rref;
     logic [BEAT_IDX_W-1:0]              beat;
     logic [NCO_EPOCH_W-1:0]             epoch;
+    logic                               framed;
     logic                               paired;
   } entry_t;
 
@@ -93,15 +94,18 @@ module osd_upd_cap
       logic                   ref_valid;
       logic [ BEAT_IDX_W-1:0] ref_beat;
       logic [NCO_EPOCH_W-1:0] ref_epoch;
+      logic                   ref_framed;
       ref_valid = dd_ref[bank_ctx_q[b]].valid;
       ref_beat = dd_ref[bank_ctx_q[b]].tag.beat_idx;
       ref_epoch = dd_ref[bank_ctx_q[b]].tag.nco_epoch;
+      ref_framed = dd_ref[bank_ctx_q[b]].tag.framed;
       offset = (ref_beat - buf_q[b][0].beat) & BEAT_IDX_W'(BEATS_SF - 1);
       pair_idx[b] = offset[IDX_W-1:0];
       pair_we[b]  = bank_active_q[b] & ref_valid & ~clear[bank_ctx_q[b]]
                   & (offset < BEAT_IDX_W'(bank_count_q[b]))
                   & (buf_q[b][pair_idx[b]].beat == ref_beat)
-                  & (buf_q[b][pair_idx[b]].epoch == ref_epoch);
+                  & (buf_q[b][pair_idx[b]].epoch == ref_epoch)
+                  & (buf_q[b][pair_idx[b]].framed == ref_framed);
     end
   end
 
@@ -144,6 +148,7 @@ module osd_upd_cap
           buf_q[b][i].win    <= win[cap_ctx].win;
           buf_q[b][i].beat   <= win[cap_ctx].tag.beat_idx;
           buf_q[b][i].epoch  <= win[cap_ctx].tag.nco_epoch;
+          buf_q[b][i].framed <= win[cap_ctx].tag.framed;
           buf_q[b][i].paired <= 1'b0;
         end else if (pair_we[b] && (pair_idx[b] == IDX_W'(i))) begin
           buf_q[b][i].rref   <= dd_ref[bank_ctx_q[b]].ref_rot;

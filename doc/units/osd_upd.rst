@@ -192,12 +192,14 @@ every slot buffer that was captured for context ``c`` and not dropped by a
 clear. Let ``b0`` be the ``beat_idx`` of the
 buffer's entry 0 and ``n`` its entry count at the start of the cycle. The
 reference is stored with entry ``i = (ref.beat_idx - b0) mod (8192 / P)``
-when ``i < n``, the entry's ``beat_idx`` equals the reference's, and the
-entry's ``nco_epoch`` equals the reference's. The entry is then paired. A
-reference that matches no entry is ignored. Because both streams are in beat
-order, entry ``i`` normally holds beat ``b0 + i``. After a jump of
-``beat_idx`` (frame lock), entries past the jump do not pair and are dropped
-at their update cycle.
+when ``i < n`` and the entry's ``beat_idx``, ``nco_epoch`` and ``framed``
+all equal the reference's. The entry is then paired. A reference that
+matches no entry is ignored. Because both streams are in beat order, entry
+``i`` normally holds beat ``b0 + i``. The one jump of ``beat_idx``, at the
+frame-lock preset, also sets ``framed``, so a reference from before the
+jump never pairs with a window from after it, even when their beat indices
+are equal. Entries past the jump do not pair and are dropped at their
+update cycle.
 
 4.3 NCO epoch
 -------------
