@@ -103,5 +103,8 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j4 JOBS=2 test
+	$(MAKE) -j3 formal
 
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
+include syn/synth.mk

@@ -1,0 +1,1 @@
+dv/formal/osd_mimo_sva.sv

@@ -1,0 +1,1 @@
+dv/formal/osd_upd_cap_sva.sv
