@@ -104,6 +104,7 @@ ci:
 	$(MAKE) elab
 	$(MAKE) -j4 JOBS=2 test
 	$(MAKE) -j3 formal
+	$(MAKE) -j4 mutants
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk

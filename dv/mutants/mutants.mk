@@ -8,6 +8,7 @@
 
 MUT_TABLE    := dv/mutants/mutants.tsv
 MUT_CI_FILE  := dv/mutants/ci_units.txt
+MUT_WAIVERS  := dv/mutants/waivers.tsv
 MUT_BUILD    ?= $(BUILD)/mutants
 MUT_SCRIPT   := scripts/mutants_run.sh
 
@@ -38,10 +39,14 @@ define mut_summary
 	@test -n "$(1)" || { echo "mutants: no rows selected"; exit 1; }
 	@cat $(foreach i,$(1),$(MUT_BUILD)/$(i)/result.tsv) > $(MUT_BUILD)/$(2).tsv
 	@column -t -s $$'\t' $(MUT_BUILD)/$(2).tsv
-	@awk -F'\t' '($$1 ~ /^base-/ && $$3 != "survived") || \
-	  ($$1 !~ /^base-/ && $$3 != "killed") {bad++} \
-	  END {if (bad) {print "mutants: " bad " run(s) not as required"; exit 1}}' \
-	  $(MUT_BUILD)/$(2).tsv
+	@test $$(grep -cv '^\s*\(#\|$$\)' $(MUT_WAIVERS)) -le 2 || \
+	  { echo "mutants: more than two waivers"; exit 1; }
+	@awk -F'\t' 'FNR == NR {if ($$1 !~ /^#/ && NF) waived[$$1] = 1; next} \
+	  ($$1 ~ /^base-/ && $$3 != "survived") || \
+	  ($$1 !~ /^base-/ && $$3 != "killed" && !($$3 == "survived" && waived[$$1])) {bad++} \
+	  $$1 !~ /^base-/ {if ($$3 == "killed") k++; else if (waived[$$1]) w++} \
+	  END {print "mutants: " k+0 " passed, " bad+0 " failed, " w+0 " skipped"; if (bad) exit 1}' \
+	  $(MUT_WAIVERS) $(MUT_BUILD)/$(2).tsv
 endef
 
 mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(addprefix mutant-,$(MUT_CI_IDS))

@@ -1,0 +1,187 @@
+=====================
+osd design review
+=====================
+
+1 Review of the plan
+====================
+
+Before design work the plan was given to reviewers who had no part in it,
+with the requirements and nothing else. They worked concrete cases through
+it and reported the faults they could show. The table below keeps each
+failing case, its severity, the fix that went into the specification and the
+test or run that covers it.
+
+.. list-table:: Findings of the first review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The engine took the CPR phase a fixed number of cycles after each
+       window, but the CPR latency is fixed in beats. A gap inside the
+       lookahead paired a beat's windows with the previous beat's phase on
+       about 5% of DD updates at P = 8 (20% at P = 2).
+     - serious
+     - Windows carry context, beat index and NCO epoch and are paired with
+       the CPR export of the same beat. An unpaired entry is dropped and
+       that cycle makes no update.
+     - ``unit-osd_upd`` (missing partners, wrong-epoch references), ``make formal`` (``osd_upd_cap.pair``, ``osd_upd_cap.pair_jump``)
+   * - 2
+     - The acquisition budget left out RDE and the SNR check before TRACK,
+       so a lone context needed about 29,800 symbols before its first RDE
+       update.
+     - serious
+     - SYNC runs RDE and DD while the header search waits, and TRACK is
+       qualified by a 1,024-symbol SNR window after frame lock.
+     - ``unit-osd_ctx`` (SYNC exit), ``unit-osd_demap`` (short windows), ``acq_lone``, ``acq_all``
+   * - 3
+     - With 3% of a tracking context's symbols, the engine alone loses about
+       0.5 dB at 50 krad/s.
+     - serious
+     - One-tap 2x2 polarization tracker in ``osd_cpr``, adapted every beat.
+     - ``unit-osd_cpr`` (tracker), ``make test-py`` (tracking penalty, known issue 5)
+   * - 4
+     - The frame-sync slip dropped samples ahead of an NCO that advanced per
+       output sample, a carrier phase step of 2.8 rad at +350 MHz.
+     - serious
+     - The NCO derotates input samples ahead of the elastic buffer, and a
+       pi pilot error is corrected as two pi/2 steps.
+     - ``unit-osd_tr`` (directed slip, no phase step), ``unit-osd_cpr`` (a pi jump gives two corrections)
+   * - 5
+     - A context that lost lock at +300 MHz and came back at -300 MHz saw an
+       aliased estimate on every retry.
+     - serious
+     - Every entry to CMA clears the NCO acquisition word, the CPR frequency
+       integrator, the unwrapper and the tracker. The estimate is absolute.
+     - ``unit-osd_tr`` and ``unit-osd_cpr`` (``cma_entry`` clears in mid-traffic)
+   * - 6
+     - A tracking context whose input stopped never reached another
+       superframe boundary and could not be reset or disabled.
+     - serious
+     - Input watchdog. An OFF context or one whose watchdog has expired
+       applies its shadow set at once.
+     - ``unit-osd_tr`` (watchdog), ``unit-osd_regs`` (copy of an OFF or watchdog-expired context), ``unit-osd_demap`` (closing beat on the watchdog)
+   * - 7
+     - A dark lane held the shared frequency estimator, so the next context
+       missed its window.
+     - serious
+     - Hard cycle limit per service. Leaving CMA or FOE, or a clear, drops
+       the request or service in the same cycle, and a clear wins.
+     - ``unit-osd_acq`` (limit on a dark lane, clear during a service, clear meeting a request)
+   * - 8
+     - A bank load forbidden while a swap was pending either stalled every
+       context or moved onto another context's cycle.
+     - serious
+     - Post-slot work at fixed cycles after the slot. A load that cannot be
+       made is skipped and the next slot's load carries the taps.
+     - ``unit-osd_upd`` (loads only when allowed, skipped loads), ``unit-osd_mimo`` (loads at forbidden times), ``make formal`` (``osd_mimo_bank.bank``)
+   * - 9
+     - At +Rs/8 the fourth-power line sits on the Nyquist bin, and a wrong
+       sign leaves an invisible Rs/4 residual.
+     - serious
+     - Edge flag within one bin of Nyquist, and one Rs/4 move and retry
+       after a failed header search.
+     - ``unit-osd_acq`` (edge flag at Rs/8), ``make test-py`` (``edge_rs8`` on the model); the Rs/4 retry on the RTL is not tested yet
+   * - 10
+     - Owners decided three slots ahead were too late for short slots, and a
+       context entering TRACK kept spare slots already decided.
+     - minor
+     - Lead of ``lead`` slots sized from the pairing latency, table and caps
+       changed at the decision for slot 0, and eligibility checked again at
+       slot start.
+     - ``unit-osd_ctx``, ``make formal`` (``osd_ctx_sched``)
+   * - 11
+     - After a reset the master taps were zero, a fixed point of CMA.
+     - minor
+     - Initialise on every entry to CMA.
+     - ``unit-osd_ctx`` (init on every CMA entry), ``unit-osd_upd`` (init command)
+   * - 12
+     - The NCO step and the tap rotation of a new frequency estimate landed
+       at different times, giving tens of bad CMA updates.
+     - minor
+     - Apply-frequency rotates the taps and writes the NCO in one cycle, and
+       windows of an old NCO epoch are dropped.
+     - ``unit-osd_upd`` (apply-frequency with old-epoch windows)
+   * - 13
+     - A shadow write in the cycle of the boundary copy had no defined
+       outcome, and the slot table could straddle a round.
+     - minor
+     - Shadow writes are refused while APPLY is pending, and the table has
+       its own APPLY taken at the decision for slot 0.
+     - ``unit-osd_regs`` (PSLVERR while APPLY is pending, table APPLY)
+   * - 14
+     - Port behaviour after the rise of ``rst_n`` was undefined.
+     - minor
+     - Reset synchronizer behind a wrapper, with the release latency and the
+       start of the round counter specified.
+     - ``unit-osd_regs`` and ``reset_mid_traffic`` (access in the first cycle after release)
+   * - 15
+     - Before frame lock the pilot check made false pi/2 corrections about
+       every 256 symbols.
+     - minor
+     - The pilot rule is off until frame lock.
+     - ``unit-osd_cpr`` (pilot rule only on framed beats)
+   * - 16
+     - At the place-and-route size the engine dominates and the whole block
+       is far beyond what routes on the flow machines.
+     - minor
+     - Layout runs unit by unit, with the engine as its own run.
+     - ``make synth-unit`` (cells per unit in the implementation document)
+
+2 Second review
+===============
+
+A second reading of the plan against the requirements gave the cases below.
+Each entry gives the outcome on the design as it stands.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - At DGD of T/2 with equal excitation, X and Y can converge one symbol
+       apart. The two headers then appear one symbol apart and one common
+       slip cannot align both.
+     - serious
+     - The header search finds each polarization's position separately, and
+       a one-symbol difference is removed by the engine's row-shift command
+       before the common slip.
+     - ``unit-osd_acq`` (headers one symbol apart, shift then sync); the row shift on the RTL top level is not tested yet
+   * - 18
+     - The only SNR window that admitted a context to TRACK could close
+       before its taps had converged, so four 16QAM contexts acquiring
+       together could miss the target.
+     - serious
+     - The window starts once frame lock and the DD update count are both
+       reached, and restarts until it passes or the acquisition window
+       expires.
+     - ``unit-osd_ctx`` (window restarts), ``acq_all``
+   * - 19
+     - A one-tap tracker cannot follow a rotation that occurs after the DGD,
+       because the residual crosstalk is then dispersive.
+     - serious
+     - Still open.
+     - not built yet (known issue 7)
+   * - 20
+     - An input outage ended an LLR superframe without TLAST, so a FEC
+       framing on TLAST decoded the next superframe misaligned.
+     - serious
+     - An early end sends one closing beat with TLAST, ``cut`` set and no
+       payload, followed by the status record.
+     - ``unit-osd_demap`` (closing beats on clear and watchdog)
+   * - 21
+     - A round-robin pointer that moved once per round gave all spare slots
+       of a round to one context.
+     - serious
+     - The pointer moves at every spare grant. Only the table and caps wait
+       for the decision for slot 0.
+     - ``unit-osd_ctx``, ``make formal`` (``osd_ctx_sched``)
