@@ -257,9 +257,11 @@ module osd_upd_grad
   cg_t  [S_ERRP:S_SQ][1:0][      1:0] edd_q;
   logic [        1:0][1:0][POW_W-1:0] pow_q;
   g_t   [        1:0][1:0]            dist_q;
+  g_t   [        1:0][1:0]            dist_d_q;
   sq_t  [        1:0][1:0]            ep_re_q;
   sq_t  [        1:0][1:0]            ep_im_q;
   cg_t  [        1:0][1:0]            err_q;
+  cg_t  [        1:0][1:0]            nrg_q;
 
   // Error of the DD mode from the reference
   always_ff @(posedge clk) begin
@@ -314,8 +316,9 @@ module osd_upd_grad
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < 2; q++) begin
       for (int unsigned o = 0; o < 2; o++) begin
-        ep_re_q[q][o] <= y_q[S_DIST][q][o].re * dist_q[q][o];
-        ep_im_q[q][o] <= y_q[S_DIST][q][o].im * dist_q[q][o];
+        ep_re_q[q][o]  <= y_q[S_DIST][q][o].re * dist_q[q][o];
+        ep_im_q[q][o]  <= y_q[S_DIST][q][o].im * dist_q[q][o];
+        dist_d_q[q][o] <= dist_q[q][o];
       end
     end
   end
@@ -325,7 +328,10 @@ module osd_upd_grad
       for (int unsigned o = 0; o < 2; o++) begin
         if (mode_q[S_ERRP] == MODE_DD) begin
           err_q[q][o] <= edd_q[S_ERRP][q][o];
+          nrg_q[q][o] <= edd_q[S_ERRP][q][o];
         end else begin
+          nrg_q[q][o].re <= dist_d_q[q][o];
+          nrg_q[q][o].im <= '0;
           err_q[q][o].re <= sat16_from(40'(ep_re_q[q][o] >>> 13));
           err_q[q][o].im <= sat16_from(40'(ep_im_q[q][o] >>> 13));
         end
@@ -353,8 +359,8 @@ module osd_upd_grad
         end
       end
       for (int unsigned o = 0; o < 2; o++) begin
-        esq_q[q][o][0] <= err_q[q][o].re * err_q[q][o].re;
-        esq_q[q][o][1] <= err_q[q][o].im * err_q[q][o].im;
+        esq_q[q][o][0] <= nrg_q[q][o].re * nrg_q[q][o].re;
+        esq_q[q][o][1] <= nrg_q[q][o].im * nrg_q[q][o].im;
       end
     end
   end

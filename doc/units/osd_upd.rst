@@ -138,7 +138,7 @@ The formats used inside the engine are given below. ``sat_n(v)`` clamps
      - Q5.6 taps from ``C``, signed
    * - error energy
      - 24
-     - unsigned, symbol scale squared divided by 16
+     - unsigned, section 6.4
 
 The constellation scale at the MIMO output is ``D = CONST_D = 128``. 16QAM
 levels are ``+-D`` and ``+-3D``, and QPSK sits at ``(+-3D, +-3D)``. The radii
@@ -281,7 +281,7 @@ end of that cycle.
    * - ``t + 8 + NS``
      - error ``e`` of the mode
    * - ``t + 9 + NS``
-     - gradient products ``e * conj(x)``, error squares
+     - gradient products ``e * conj(x)``, energy squares
    * - ``t + 10 + NS``
      - gradient ``G`` of both picks
    * - ``t + 11 + NS``
@@ -358,12 +358,22 @@ units of taps per symbol per sample.
 ----------------
 
 Each landed update of ``c`` updates the running energy ``EN[c]`` (24 bits,
-zero after reset and clear):
+zero after reset and clear). In CMA and RDE the energy is taken from the
+radius distance ``d`` of section 6.2, and in DD from the error ``e``:
 
 .. code-block:: text
 
-   U     = min((sum over q, o of e.re^2 + e.im^2) >>> 12, 2^24 - 1)
-   EN[c] = EN[c] + ((U - EN[c]) >>> 6)           25-bit signed difference
+   CMA, RDE: U = min((sum over q, o of d^2) >>> 12, 2^24 - 1)
+   DD:       U = min((sum over q, o of e.re^2 + e.im^2) >>> 12, 2^24 - 1)
+   EN[c]     = EN[c] + ((U - EN[c]) >>> 6)       25-bit signed difference
+
+The CMA energy must not be taken from ``e``. Because ``e`` scales with
+``y``, a 16QAM output whose gain is still low has a smaller ``|e|^2`` than a
+converged one, so no threshold could tell a settled equalizer from one that
+has not converged. ``d`` depends on the output power alone. With the
+constellation scale of section 3 a converged CMA equalizer gives ``EN`` of
+about 5,800 for QPSK and 12,100 for 16QAM at 14 dB SNR, and an output that
+mixes both polarizations gives more than 19,000 and 15,000.
 
 7 Commands
 ==========

@@ -239,6 +239,8 @@ module tb_osd_upd;
       longint yi[2][2];
       longint er[2][2];
       longint ei[2][2];
+      longint nr[2][2];
+      longint ni[2][2];
       longint esum;
       u = new();
       u.ctx = c;
@@ -267,6 +269,8 @@ module tb_osd_upd;
           if (mode == MODE_DD) begin
             er[q][o] = sat(16 * e.rr[q][o] - yr[q][o], 16);
             ei[q][o] = sat(16 * e.ri[q][o] - yi[q][o], 16);
+            nr[q][o] = er[q][o];
+            ni[q][o] = ei[q][o];
           end else begin
             if (mode == MODE_RDE) begin
               radius = (pw < 85788) ? 32768 : (pw < 224595) ? 163840 : 294912;
@@ -276,6 +280,8 @@ module tb_osd_upd;
             dist_v   = sat((radius - pw) >>> 5, 16);
             er[q][o] = sat((yr[q][o] * dist_v) >>> 13, 16);
             ei[q][o] = sat((yi[q][o] * dist_v) >>> 13, 16);
+            nr[q][o] = dist_v;
+            ni[q][o] = 0;
           end
         end
       end
@@ -300,7 +306,7 @@ module tb_osd_upd;
       esum = 0;
       for (int q = 0; q < 2; q++) begin
         for (int o = 0; o < 2; o++) begin
-          esum += er[q][o] * er[q][o] + ei[q][o] * ei[q][o];
+          esum += nr[q][o] * nr[q][o] + ni[q][o] * ni[q][o];
         end
       end
       esum = esum >>> 12;
