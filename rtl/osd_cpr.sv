@@ -105,7 +105,7 @@ module osd_cpr
   end
 
   assign cfg_load    = eq_beat.valid && (!cfg_taken || eq_beat.tag.sof || (eq_beat.tag.cfg_epoch != cfg_epoch_last));
-  assign beat_mod16  = cfg_load ? ctx_cfg.mod16 : cfg_mod16;
+  assign beat_mod16 = cfg_load ? ctx_cfg.mod16 : cfg_mod16;
   assign beat_window = cfg_load ? window_clamped : cfg_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,9 +176,11 @@ module osd_cpr
             jacc_re[gp][gq] <= sat_jacc(
                 (JACC_W + 2)'(jacc_re[gp][gq]) + (JACC_W + 2)'(g3_grad_re[gp][gq] >>> cfg_trk_step)
             );
-            jacc_im[gp][gq] <= sat_jacc(
-                (JACC_W + 2)'(jacc_im[gp][gq]) + (JACC_W + 2)'(g3_grad_im[gp][gq] >>> cfg_trk_step)
-            );
+            // The row phase belongs to the phase estimate, so the diagonal stays real
+            if (gp != gq) begin
+              jacc_im[gp][gq] <= sat_jacc((JACC_W + 2)'(jacc_im[gp][gq]) + (JACC_W + 2)'(g3_grad_im[gp][gq] >>> cfg_trk_step)
+                  );
+            end
           end
           jtap_re[gp][gq] <= sat_jtap(jacc_re[gp][gq]);
           jtap_im[gp][gq] <= sat_jtap(jacc_im[gp][gq]);

@@ -354,7 +354,8 @@ void Cpr::track(Beat& b) {
         gim += eim * s.s[q].re - ere * s.s[q].im;
       }
       jacc_[p][q][0] = sat(jacc_[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 24);
-      jacc_[p][q][1] = sat(jacc_[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
+      // the diagonal stays real (osd_cpr 4.2)
+      if (p != q) jacc_[p][q][1] = sat(jacc_[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
     }
 }
 

@@ -623,7 +623,7 @@ module tb_osd_cpr;
           j16_im[p][q] = sat((longint'(jacc_im[p][q]) + 4) >>> 3, 16);
           if (upd) begin
             jacc_re[p][q] = sat(jacc_re[p][q] + (gre[p][q] >>> trk_step), 24);
-            jacc_im[p][q] = sat(jacc_im[p][q] + (gim[p][q] >>> trk_step), 24);
+            if (p != q) jacc_im[p][q] = sat(jacc_im[p][q] + (gim[p][q] >>> trk_step), 24);
           end
         end
       end
@@ -1084,6 +1084,26 @@ module tb_osd_cpr;
     set_cfg(1'b0, 45, 8, 7, 0);
     framed = 1;
     run_beats(300, -20.0);
+
+    // Reset in mid-traffic with a control set away from the reset values.
+    // The first beat after reset has sof clear and epoch 0, so only the
+    // first-beat rule of the latch can take the set.
+    $display("phase 10: reset, first beat without sof or epoch change");
+    set_cfg(1'b1, 12, 8, 7, 3);
+    run_beats(300);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model.reset();
+    model.expq.delete();
+    eq_beat.valid = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    framed = 0;
+    cur.state = LOCK_TRACK;
+    epoch = 1'b0;
+    if (beat_idx == 0) beat_idx = 1;
+    gap_prob = 0;
+    run_beats(300);
 
     repeat (LAT + 30) drive_cycle(1'b0);
 
