@@ -185,3 +185,46 @@ Each entry gives the outcome on the design as it stands.
      - The pointer moves at every spare grant. Only the table and caps wait
        for the decision for slot 0.
      - ``unit-osd_ctx``, ``make formal`` (``osd_ctx_sched``)
+
+3 Findings of bring-up and proof
+================================
+
+Bring-up of the whole block and the formal proofs found the faults below in
+the design as first built. Each changed a unit document, so each is listed
+here with the same columns.
+
+.. list-table:: Findings of bring-up and proof
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - The engine's error energy was the power of the CMA error, which does
+       not separate a converged 16QAM context from one at low gain, and a
+       converged QPSK context at 14 dB sat above the settle threshold. No
+       context left CMA.
+     - serious
+     - In CMA and RDE the energy is taken from the radius distance, and the
+       settle threshold and engine steps were set from measurements.
+     - ``unit-osd_upd``, ``acq_lone``, ``acq_all``
+   * - 23
+     - The phase of each diagonal term of the polarization tracker was
+       invisible to the tracker's own error, because the carrier phase is
+       estimated after the tracker. The engine's references followed it and
+       the phase ran away, so the SNR collapsed after SYNC.
+     - serious
+     - The imaginary part of each diagonal term is never adapted, so the
+       row phase is left to the phase estimate.
+     - ``unit-osd_cpr``, ``model_cpr``, ``acq_all``, ``llr_vs_model``
+   * - 24
+     - After the frame-lock jump of ``beat_idx`` a reference from before
+       the jump could pair with a window from after it that had the same
+       beat index and NCO epoch.
+     - serious
+     - The capture buffer also matches the ``framed`` tag bit, which the
+       frame-lock preset sets with the jump.
+     - ``make formal`` (``osd_upd_cap.pair_jump``)

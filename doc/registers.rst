@@ -182,7 +182,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 12:8, 20:16
      - ``step_cma``, ``step_rde``, ``step_dd``
-     - 0x000D0D0B
+     - 0x00070606
    * - 0x0C
      - ``TR_GAINS``
      - SH
@@ -194,7 +194,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 12:8, 20:16
      - ``cent_gain``, ``trk_step``, ``ft_gain``
-     - 0x000A0608
+     - 0x000A0808
    * - 0x14
      - ``CPR``
      - SH
@@ -218,7 +218,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 15:0
      - ``cma_thresh``
-     - 0x00000800
+     - 0x00003600
    * - 0x24
      - ``CMA_UPDATES``
      - SH

@@ -53,15 +53,15 @@ module osd_regs
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4F53_4401;
 
   // Engine steps and loop gains, exponents of 2^-k
-  localparam logic [4:0] STEP_CMA_RESET = 5'd11;
-  localparam logic [4:0] STEP_RDE_RESET = 5'd13;
-  localparam logic [4:0] STEP_DD_RESET = 5'd13;
+  localparam logic [4:0] STEP_CMA_RESET = 5'd6;
+  localparam logic [4:0] STEP_RDE_RESET = 5'd6;
+  localparam logic [4:0] STEP_DD_RESET = 5'd7;
   localparam logic [4:0] TR_KP_RESET = 5'd6;
   localparam logic [4:0] TR_KI_RESET = 5'd12;
   localparam logic [4:0] TR_KP_ACQ_RESET = 5'd4;
   localparam logic [4:0] TR_KI_ACQ_RESET = 5'd9;
   localparam logic [4:0] CENT_GAIN_RESET = 5'd8;
-  localparam logic [4:0] TRK_STEP_RESET = 5'd6;
+  localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
 
   // Other context controls
@@ -71,7 +71,7 @@ module osd_regs
   localparam logic [7:0] LLR_SCALE_RESET = 8'd32;
   localparam logic [7:0] HDR_THRESH_RESET = 8'd96;
   localparam logic [15:0] SNR_THRESH_RESET = 16'h0A00;
-  localparam logic [15:0] CMA_THRESH_RESET = 16'h0800;
+  localparam logic [15:0] CMA_THRESH_RESET = 16'h3600;
   localparam logic [11:0] CMA_UPDATES_RESET = 12'd800;
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
   localparam logic [11:0] DD_UPDATES_RESET = 12'd200;

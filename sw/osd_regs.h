@@ -218,13 +218,13 @@
 
 #define OSD_CTX_CTRL_RESET                0x00000000u
 #define OSD_CTX_APPLY_RESET               0x00000000u
-#define OSD_CTX_STEPS_RESET               0x000D0D0Bu
+#define OSD_CTX_STEPS_RESET               0x00070606u
 #define OSD_CTX_TR_GAINS_RESET            0x09040C06u
-#define OSD_CTX_LOOP_GAINS_RESET          0x000A0608u
+#define OSD_CTX_LOOP_GAINS_RESET          0x000A0808u
 #define OSD_CTX_CPR_RESET                 0x00040320u
 #define OSD_CTX_LLR_RESET                 0x00006020u
 #define OSD_CTX_SNR_THRESH_RESET          0x00000A00u
-#define OSD_CTX_CMA_THRESH_RESET          0x00000800u
+#define OSD_CTX_CMA_THRESH_RESET          0x00003600u
 #define OSD_CTX_CMA_UPDATES_RESET         0x00000320u
 #define OSD_CTX_SYNC_UPDATES_RESET        0x00C800C8u
 #define OSD_CTX_INT_STATUS_RESET          0x00000000u

@@ -60,6 +60,9 @@ The ports are listed below. Context-indexed ports have one entry per context.
    * - ``hdr_sf_miss[c]``
      - in
      - one-cycle pulse for every superframe searched without a header
+   * - ``hdr_shift[c]``
+     - in
+     - row to delay by one symbol (bit 0 X, bit 1 Y), one cycle
    * - ``sing_done[c]``, ``sing_flag[c]``
      - in
      - singularity check result
@@ -89,7 +92,9 @@ The ports are listed below. Context-indexed ports have one entry per context.
 The commands ``init``, ``orth`` and ``apply_freq`` of ``cmd[c]`` are
 one-cycle pulses, and ``freq`` is valid with ``apply_freq``. The engine keeps a
 command in its command register until the context's next slot.
-``shift_row`` is always zero.
+``shift_row`` is a one-cycle copy of ``hdr_shift[c]`` from the header
+search, issued in SYNC before frame lock, so the engine delays the X or Y
+row by one symbol when the two headers lie one symbol apart.
 
 3 Round counter and scheduler
 =============================

@@ -468,6 +468,7 @@ package osd_tb_pkg;
     bit                    sf_sent_last       [4];  // the last ended superframe was sent
     bit                    sf_sent_mod16      [4];
     longint unsigned       last_tlast_cycle   [4];
+    longint unsigned       sof_cycle          [4];
     bit                    have_sts           [4];
     bit                    expect_first       [4];
     osd_status_t           prev_sts           [4];
@@ -541,9 +542,10 @@ package osd_tb_pkg;
         if (in_sf[c])
           osd_log::fail($sformatf("lane %0d: sof at beat %0d of an open superframe", c, beat_idx[c]
                         ));
-        in_sf[c]    = 1'b1;
-        beat_idx[c] = 0;
-        sf_mod16[c] = mod16;
+        in_sf[c]     = 1'b1;
+        sof_cycle[c] = b.cycle;
+        beat_idx[c]  = 0;
+        sf_mod16[c]  = mod16;
         if (first_track_cycle[c] < 0) first_track_cycle[c] = int'(b.cycle);
       end else if (!in_sf[c]) begin
         osd_log::fail($sformatf("lane %0d: LLR beat outside a superframe without sof", c));
@@ -645,7 +647,8 @@ package osd_tb_pkg;
         if (!r.framed)
           osd_log::fail($sformatf("lane %0d: a sent superframe reports framed clear", c));
         sf_sent_last[c] = 1'b0;
-      end else if (in_sf[c]) begin
+      end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
+        // the status of a superframe that was not sent meets the next sof
         osd_log::fail($sformatf("lane %0d: status beat inside an LLR superframe", c));
       end
 
@@ -942,13 +945,13 @@ package osd_tb_pkg;
         string n = $sformatf("context %0d ", c);
         check_reg(osd_regmap::ctx(c, osd_regmap::CTRL), 0, {n, "CTRL"});
         check_reg(osd_regmap::ctx(c, osd_regmap::APPLY), 0, {n, "APPLY"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS), 32'h000d_0d0b, {n, "STEPS"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS), 32'h0007_0606, {n, "STEPS"});
         check_reg(osd_regmap::ctx(c, osd_regmap::TR_GAINS), 32'h0904_0c06, {n, "TR_GAINS"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::LOOP_GAINS), 32'h000a_0608, {n, "LOOP_GAINS"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::LOOP_GAINS), 32'h000a_0808, {n, "LOOP_GAINS"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0004_0320, {n, "CPR"});
         check_reg(osd_regmap::ctx(c, osd_regmap::LLR), 32'h0000_6020, {n, "LLR"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00, {n, "SNR_THRESH"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_0800, {n, "CMA_THRESH"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_3600, {n, "CMA_THRESH"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 800, {n, "CMA_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), 32'h00c8_00c8, {n, "SYNC_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::STATE), 0, {n, "STATE"});
