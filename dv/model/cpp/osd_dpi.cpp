@@ -501,3 +501,552 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
 }
 
 }  // extern "C"
+
+// =============================================================================
+// Shared units: osd_ctx, osd_upd and osd_acq models stepped by their probes
+// =============================================================================
+// The probes pass the fields of the unit ports as int arrays in the layouts
+// below, so that the C++ side does not depend on packed struct bit order.
+
+#include "osd_ctx_model.h"
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Field layouts of the shared-unit probes
+// -----------------------------------------------------------------------------
+enum GlbField : int {
+  G_TABLE = 0,
+  G_CAP = 16,
+  G_BACKOFF_BASE = 20,
+  G_BACKOFF_LIMIT = 21,
+  G_ACQ_WINDOW = 22,
+  G_FOE_LIMIT = 23,
+  G_FOE_THRESH = 24,
+  G_SING_THRESH = 25,
+  G_COUNT = 32
+};
+
+enum CfgField : int {
+  C_ENABLE = 0,
+  C_MOD16,
+  C_STEP_CMA,
+  C_STEP_RDE,
+  C_STEP_DD,
+  C_MISS_LIMIT,
+  C_CMA_THRESH,
+  C_CMA_UPDATES,
+  C_RDE_UPDATES,
+  C_DD_UPDATES,
+  C_COUNT = 10
+};
+
+osd_model::GlbCfg decode_glb(const int* v) {
+  osd_model::GlbCfg g;
+  for (int s = 0; s < osd_model::ROUND_SLOTS; s++) {
+    g.slot_table[s].reserved = (v[G_TABLE + s] >> 2) & 1;
+    g.slot_table[s].ctx = v[G_TABLE + s] & 3;
+  }
+  for (int c = 0; c < osd_model::MAX_NSC; c++) g.cap[c] = static_cast<uint32_t>(v[G_CAP + c]);
+  g.backoff_base = static_cast<uint32_t>(v[G_BACKOFF_BASE]);
+  g.backoff_limit = static_cast<uint32_t>(v[G_BACKOFF_LIMIT]);
+  g.acq_window = static_cast<uint32_t>(v[G_ACQ_WINDOW]);
+  g.foe_limit = static_cast<uint32_t>(v[G_FOE_LIMIT]);
+  g.foe_thresh = static_cast<uint32_t>(v[G_FOE_THRESH]);
+  g.sing_thresh = static_cast<uint32_t>(v[G_SING_THRESH]);
+  return g;
+}
+
+osd_model::CtxCfg decode_cfg(const int* v) {
+  osd_model::CtxCfg c;
+  c.enable = v[C_ENABLE] != 0;
+  c.mod16 = v[C_MOD16] != 0;
+  c.step_cma = static_cast<uint32_t>(v[C_STEP_CMA]);
+  c.step_rde = static_cast<uint32_t>(v[C_STEP_RDE]);
+  c.step_dd = static_cast<uint32_t>(v[C_STEP_DD]);
+  c.miss_limit = static_cast<uint32_t>(v[C_MISS_LIMIT]);
+  c.cma_thresh = static_cast<uint32_t>(v[C_CMA_THRESH]);
+  c.cma_updates = static_cast<uint32_t>(v[C_CMA_UPDATES]);
+  c.rde_updates = static_cast<uint32_t>(v[C_RDE_UPDATES]);
+  c.dd_updates = static_cast<uint32_t>(v[C_DD_UPDATES]);
+  return c;
+}
+
+// Field names left out of the comparison, set by a diagnostic plusarg
+std::string shared_skip;
+
+// Compares one field and appends "name expected E seen S" on a difference
+struct Diff {
+  std::ostringstream text;
+  int count = 0;
+  void check(const std::string& name, long long expected, long long seen) {
+    if (expected == seen) return;
+    if (!shared_skip.empty() && name.find(shared_skip) != std::string::npos) return;
+    count++;
+    if (count <= 12) text << " " << name << " expected " << expected << " seen " << seen << ";";
+  }
+  void check_u32(const std::string& name, uint32_t expected, int seen) {
+    check(name, static_cast<long long>(expected), static_cast<long long>(static_cast<uint32_t>(seen)));
+  }
+};
+
+std::string shared_message;
+
+// -----------------------------------------------------------------------------
+// osd_ctx
+// -----------------------------------------------------------------------------
+enum CtxInField : int {
+  CI_FOE_VALID = G_COUNT,
+  CI_FOE_CTX,
+  CI_FOE_OK,
+  CI_FOE_EDGE,
+  CI_FOE_FREQ,
+  CI_CTX = 40,
+  CI_STRIDE = 32
+};
+
+enum CtxInCtxField : int {
+  CI_RESET_REQ = C_COUNT,
+  CI_SF_CLOSED,
+  CI_LLR_OPEN,
+  CI_HDR_MISS,
+  CI_SNR_LOW,
+  CI_WIN_DONE,
+  CI_WIN_PASS,
+  CI_BUF_ERROR,
+  CI_WD_EXPIRED,
+  CI_SLOT_DONE,
+  CI_ERR_ENERGY,
+  CI_UPDATES,
+  CI_FREQ_DONE,
+  CI_SYNC_VALID,
+  CI_HDR_SF_MISS,
+  CI_HDR_SHIFT,
+  CI_SING_DONE,
+  CI_SING_FLAG
+};
+
+enum CtxOutField : int {
+  CO_TABLE_TAKE = 0,
+  CO_SLOT_START,
+  CO_SLOT_IDX,
+  CO_NEXT_VALID,
+  CO_NEXT_CTX,
+  CO_NOW_VALID,
+  CO_NOW_CTX,
+  CO_CTX = 8,
+  CO_STRIDE = 20
+};
+
+enum CtxOutCtxField : int {
+  CO_STATE = 0,
+  CO_MODE,
+  CO_CLEAR,
+  CO_CMA_ENTRY,
+  CO_WIN_START,
+  CO_INIT,
+  CO_ORTH,
+  CO_APPLY_FREQ,
+  CO_FREQ,
+  CO_SHIFT_ROW,
+  CO_FOE_REQ,
+  CO_SING_CHECK,
+  CO_LOCK_COUNT,
+  CO_LOL_COUNT,
+  CO_ATTEMPTS,
+  CO_FAILURES,
+  CO_FOE_WORD
+};
+
+std::unique_ptr<osd_model::Ctx> ctx_model;
+int ctx_nsc = 0;
+
+}  // namespace
+
+extern "C" {
+
+const char* osd_shared_message() { return shared_message.c_str(); }
+
+void osd_shared_skip(const char* field) { shared_skip = field ? field : ""; }
+
+void osd_ctx_attach(int nsc, int slot_cycles, int lead) {
+  ctx_model = std::make_unique<osd_model::Ctx>(nsc, slot_cycles, lead);
+  ctx_nsc = nsc;
+}
+
+void osd_ctx_reset() {
+  if (ctx_model) ctx_model->reset();
+}
+
+// Steps the model one cycle with the unit inputs iv and compares the unit
+// outputs ov. Returns the number of fields that differ.
+int osd_ctx_step(const int* iv, const int* ov) {
+  osd_model::CtxIn in;
+  in.glb = decode_glb(iv);
+  in.foe_rsp.valid = iv[CI_FOE_VALID] != 0;
+  in.foe_rsp.ctx = iv[CI_FOE_CTX];
+  in.foe_rsp.ok = iv[CI_FOE_OK] != 0;
+  in.foe_rsp.at_edge = iv[CI_FOE_EDGE] != 0;
+  in.foe_rsp.freq = static_cast<uint32_t>(iv[CI_FOE_FREQ]);
+  for (int c = 0; c < ctx_nsc; c++) {
+    const int* v = iv + CI_CTX + CI_STRIDE * c;
+    in.cfg[c] = decode_cfg(v);
+    in.reset_req[c] = v[CI_RESET_REQ] != 0;
+    in.evt[c].sf_closed = v[CI_SF_CLOSED] != 0;
+    in.evt[c].llr_open = v[CI_LLR_OPEN] != 0;
+    in.evt[c].hdr_miss = v[CI_HDR_MISS] != 0;
+    in.evt[c].snr_low = v[CI_SNR_LOW] != 0;
+    in.evt[c].snr_win_done = v[CI_WIN_DONE] != 0;
+    in.evt[c].snr_win_pass = v[CI_WIN_PASS] != 0;
+    in.evt[c].buf_error = v[CI_BUF_ERROR] != 0;
+    in.evt[c].wd_expired = v[CI_WD_EXPIRED] != 0;
+    in.slot_done[c] = v[CI_SLOT_DONE] != 0;
+    in.err_energy[c] = static_cast<uint32_t>(v[CI_ERR_ENERGY]);
+    in.updates[c] = static_cast<uint32_t>(v[CI_UPDATES]);
+    in.freq_done[c] = v[CI_FREQ_DONE] != 0;
+    in.sync_valid[c] = v[CI_SYNC_VALID] != 0;
+    in.hdr_sf_miss[c] = v[CI_HDR_SF_MISS] != 0;
+    in.sing_done[c] = v[CI_SING_DONE] != 0;
+    in.sing_flag[c] = v[CI_SING_FLAG] != 0;
+  }
+
+  osd_model::CtxOut out = ctx_model->step(in);
+  Diff d;
+  d.check("table_take", out.table_take, ov[CO_TABLE_TAKE]);
+  d.check("sched.slot_start", out.sched.slot_start, ov[CO_SLOT_START]);
+  d.check("sched.slot_idx", out.sched.slot_idx, ov[CO_SLOT_IDX]);
+  d.check("sched.next_valid", out.sched.next_valid, ov[CO_NEXT_VALID]);
+  // next_ctx of an idle decision is not specified
+  if (out.sched.next_valid) d.check("sched.next_ctx", out.sched.next_ctx, ov[CO_NEXT_CTX]);
+  d.check("sched.now_valid", out.sched.now_valid, ov[CO_NOW_VALID]);
+  d.check("sched.now_ctx", out.sched.now_ctx, ov[CO_NOW_CTX]);
+  for (int c = 0; c < ctx_nsc; c++) {
+    const int* v = ov + CO_CTX + CO_STRIDE * c;
+    std::string p = "[" + std::to_string(c) + "]";
+    d.check("ctl" + p + ".state", out.ctl[c].state, v[CO_STATE]);
+    d.check("ctl" + p + ".mode", out.ctl[c].mode, v[CO_MODE]);
+    d.check("ctl" + p + ".clear", out.ctl[c].clear, v[CO_CLEAR]);
+    d.check("ctl" + p + ".cma_entry", out.ctl[c].cma_entry, v[CO_CMA_ENTRY]);
+    d.check("ctl" + p + ".snr_win_start", out.ctl[c].snr_win_start, v[CO_WIN_START]);
+    d.check("cmd" + p + ".init", out.cmd[c].init, v[CO_INIT]);
+    d.check("cmd" + p + ".orth", out.cmd[c].orth, v[CO_ORTH]);
+    d.check("cmd" + p + ".apply_freq", out.cmd[c].apply_freq, v[CO_APPLY_FREQ]);
+    if (out.cmd[c].apply_freq) d.check_u32("cmd" + p + ".freq", out.cmd[c].freq, v[CO_FREQ]);
+    d.check("cmd" + p + ".shift_row", 0, v[CO_SHIFT_ROW]);
+    d.check("foe_req" + p, out.foe_req[c], v[CO_FOE_REQ]);
+    d.check("sing_check" + p, out.sing_check[c], v[CO_SING_CHECK]);
+    d.check("cnt" + p + ".lock_count", out.cnt[c].lock_count, v[CO_LOCK_COUNT]);
+    d.check("cnt" + p + ".lol_count", out.cnt[c].lol_count, v[CO_LOL_COUNT]);
+    d.check("cnt" + p + ".attempts", out.cnt[c].attempts, v[CO_ATTEMPTS]);
+    d.check("cnt" + p + ".failures", out.cnt[c].failures, v[CO_FAILURES]);
+    d.check_u32("foe_word" + p, out.foe_word[c], v[CO_FOE_WORD]);
+  }
+  if (d.count) {
+    d.text << " (states";
+    for (int c = 0; c < ctx_nsc; c++) d.text << " " << out.ctl[c].state;
+    d.text << ")";
+  }
+  shared_message = d.text.str();
+  return d.count;
+}
+
+}  // extern "C"
+
+// -----------------------------------------------------------------------------
+// osd_upd
+// -----------------------------------------------------------------------------
+#include "osd_upd_model.h"
+
+namespace {
+
+enum UpdInField : int {
+  UI_SCHED = 0,  // slot_start, slot_idx, next_valid, next_ctx, now_valid, now_ctx
+  UI_CTX = 8,
+  UI_STRIDE = 48
+};
+
+enum UpdInCtxField : int {
+  UI_STATE = C_COUNT,
+  UI_MODE,
+  UI_CLEAR,
+  UI_CMA_ENTRY,
+  UI_INIT,
+  UI_ORTH,
+  UI_APPLY_FREQ,
+  UI_FREQ,
+  UI_SHIFT_ROW,
+  UI_WIN_VALID,
+  UI_WIN_TAG,
+  UI_REF_VALID,
+  UI_REF_TAG,
+  UI_REF,  // [pick][pol] re, im: 8 values
+  UI_ACTIVE = UI_REF + 8,
+  UI_SWAP_PENDING,
+  UI_LOAD_OK
+};
+
+enum UpdOutField : int {
+  UO_LOAD = 0,
+  UO_SWAP,
+  UO_NCO_WR,
+  UO_NCO_WORD,
+  UO_CENT_VALID,
+  UO_CENTROID,
+  UO_DC,  // [filter] re, im: 8 values
+  UO_SLOT_DONE = UO_DC + 8,
+  UO_ERR_ENERGY,
+  UO_UPDATES,
+  UO_CMD_DONE,
+  UO_FREQ_DONE,
+  UO_STRIDE = 24
+};
+
+constexpr int UPD_DATA_STRIDE = 200;
+
+std::unique_ptr<osd_model::Upd> upd_model;
+int upd_nsc = 0;
+int upd_ntaps = 0;
+
+osd_model::Tag tag_of(int v) {
+  osd_model::Tag t;
+  t.beat_idx = v & 0xfff;
+  t.sof = (v >> 12) & 1;
+  t.cfg_epoch = (v >> 13) & 1;
+  t.nco_epoch = (v >> 14) & 7;
+  t.framed = (v >> 17) & 1;
+  t.track = (v >> 18) & 1;
+  t.bank = (v >> 19) & 1;
+  return t;
+}
+
+}  // namespace
+
+extern "C" {
+
+void osd_upd_attach(int nsc, int p, int ntaps, int slot_cycles, int lead) {
+  upd_model = std::make_unique<osd_model::Upd>(nsc, p, ntaps, slot_cycles, lead);
+  upd_nsc = nsc;
+  upd_ntaps = ntaps;
+}
+
+void osd_upd_reset() {
+  if (upd_model) upd_model->reset();
+}
+
+void osd_upd_counts(long long* issued, long long* landed, long long* loads, long long* commands) {
+  *issued = upd_model ? static_cast<long long>(upd_model->issued) : 0;
+  *landed = upd_model ? static_cast<long long>(upd_model->landed) : 0;
+  *loads = upd_model ? static_cast<long long>(upd_model->loads) : 0;
+  *commands = upd_model ? static_cast<long long>(upd_model->commands) : 0;
+}
+
+// iv: scalar inputs, wv: windows [ctx][pick][pol][tap] re, im, ov: scalar
+// outputs, tv: bank taps [ctx][filter][tap] re, im. Returns the number of
+// fields that differ.
+int osd_upd_step(const int* iv, const int* wv, const int* ov, const int* tv) {
+  const int n = upd_ntaps;
+  osd_model::UpdIn in;
+  in.sched.slot_start = iv[UI_SCHED + 0] != 0;
+  in.sched.slot_idx = iv[UI_SCHED + 1];
+  in.sched.next_valid = iv[UI_SCHED + 2] != 0;
+  in.sched.next_ctx = iv[UI_SCHED + 3];
+  in.sched.now_valid = iv[UI_SCHED + 4] != 0;
+  in.sched.now_ctx = iv[UI_SCHED + 5];
+  for (int c = 0; c < upd_nsc; c++) {
+    const int* v = iv + UI_CTX + UI_STRIDE * c;
+    osd_model::UpdCtxIn& ci = in.ctx[c];
+    ci.cfg = decode_cfg(v);
+    ci.ctl.state = v[UI_STATE];
+    ci.ctl.mode = v[UI_MODE];
+    ci.ctl.clear = v[UI_CLEAR] != 0;
+    ci.ctl.cma_entry = v[UI_CMA_ENTRY] != 0;
+    ci.cmd.init = v[UI_INIT] != 0;
+    ci.cmd.orth = v[UI_ORTH] != 0;
+    ci.cmd.apply_freq = v[UI_APPLY_FREQ] != 0;
+    ci.cmd.freq = static_cast<uint32_t>(v[UI_FREQ]);
+    ci.cmd.shift_row = static_cast<uint32_t>(v[UI_SHIFT_ROW]);
+    ci.win_valid = v[UI_WIN_VALID] != 0;
+    ci.win_tag = tag_of(v[UI_WIN_TAG]);
+    ci.ref_valid = v[UI_REF_VALID] != 0;
+    ci.ref_tag = tag_of(v[UI_REF_TAG]);
+    for (int q = 0; q < 2; q++)
+      for (int o = 0; o < 2; o++)
+        ci.ref[q][o] = osd_model::Cplx(v[UI_REF + 2 * (2 * q + o)], v[UI_REF + 2 * (2 * q + o) + 1]);
+    ci.load_ok = v[UI_LOAD_OK] != 0;
+    const int* w = wv + UPD_DATA_STRIDE * c;
+    for (int q = 0; q < 2; q++)
+      for (int pol = 0; pol < 2; pol++)
+        for (int k = 0; k < n; k++) {
+          int idx = ((q * 2 + pol) * n + k) * 2;
+          ci.win[q][pol][k] = osd_model::Cplx(w[idx], w[idx + 1]);
+        }
+  }
+
+  osd_model::UpdOut out = upd_model->step(in);
+  Diff d;
+  for (int c = 0; c < upd_nsc; c++) {
+    const int* v = ov + UO_STRIDE * c;
+    const int* taps = tv + UPD_DATA_STRIDE * c;
+    const osd_model::UpdCtxOut& o = out.ctx[c];
+    std::string p = "[" + std::to_string(c) + "]";
+    d.check("bank_req" + p + ".load", o.load, v[UO_LOAD]);
+    d.check("bank_req" + p + ".swap", o.swap, v[UO_SWAP]);
+    if (o.load)
+      for (int f = 0; f < 4; f++)
+        for (int k = 0; k < n; k++) {
+          int idx = (f * n + k) * 2;
+          std::string name = "bank_req" + p + ".taps[" + std::to_string(f) + "][" + std::to_string(k) + "]";
+          d.check(name + ".re", o.taps[f][k].re, taps[idx]);
+          d.check(name + ".im", o.taps[f][k].im, taps[idx + 1]);
+        }
+    d.check("tr_ctl" + p + ".nco_wr", o.nco_wr, v[UO_NCO_WR]);
+    if (o.nco_wr) d.check_u32("tr_ctl" + p + ".nco_word", o.nco_word, v[UO_NCO_WORD]);
+    d.check("tr_ctl" + p + ".cent_valid", o.cent_valid, v[UO_CENT_VALID]);
+    d.check("tr_ctl" + p + ".centroid", o.centroid, v[UO_CENTROID]);
+    for (int f = 0; f < 4; f++) {
+      d.check("rpt" + p + ".dc[" + std::to_string(f) + "].re", o.dc[f].re, v[UO_DC + 2 * f]);
+      d.check("rpt" + p + ".dc[" + std::to_string(f) + "].im", o.dc[f].im, v[UO_DC + 2 * f + 1]);
+    }
+    d.check("rpt" + p + ".slot_done", o.slot_done, v[UO_SLOT_DONE]);
+    d.check("rpt" + p + ".err_energy", o.err_energy, v[UO_ERR_ENERGY]);
+    d.check("rpt" + p + ".updates", o.updates, v[UO_UPDATES]);
+    d.check("rpt" + p + ".cmd_done", o.cmd_done, v[UO_CMD_DONE]);
+    d.check("rpt" + p + ".freq_done", o.freq_done, v[UO_FREQ_DONE]);
+  }
+  shared_message = d.text.str();
+  return d.count;
+}
+
+}  // extern "C"
+
+// -----------------------------------------------------------------------------
+// osd_acq
+// -----------------------------------------------------------------------------
+#include "osd_acq_model.h"
+
+namespace {
+
+enum AcqInCtxField : int {
+  AI_CTX = 32,
+  AI_STRIDE = 48,
+  AI_STATE = 0,
+  AI_MODE,
+  AI_CLEAR,
+  AI_CMA_ENTRY,
+  AI_FOE_REQ,
+  AI_EQ_VALID,
+  AI_EQ_TAG,
+  AI_CPR_VALID,
+  AI_CPR_TAG,
+  AI_QUAD_X,
+  AI_QUAD_Y,
+  AI_SING_CHECK,
+  AI_DC,     // [filter] re, im: 8 values
+  AI_EQ_X = AI_DC + 8  // [lane] re, im: 2P values
+};
+
+enum AcqOutField : int {
+  AO_FOE_VALID = 0,
+  AO_FOE_CTX,
+  AO_FOE_OK,
+  AO_FOE_EDGE,
+  AO_FOE_FREQ,
+  AO_CTX = 8,
+  AO_STRIDE = 16,
+  AO_SYNC_VALID = 0,
+  AO_SYNC_BEAT,
+  AO_SYNC_OFFSET,
+  AO_SYNC_SWAP,
+  AO_SYNC_QUAD_X,
+  AO_SYNC_QUAD_Y,
+  AO_SF_MISS,
+  AO_SHIFT,
+  AO_SING_DONE,
+  AO_SING_FLAG
+};
+
+std::unique_ptr<osd_model::Acq> acq_model;
+int acq_nsc = 0;
+int acq_p = 0;
+
+}  // namespace
+
+extern "C" {
+
+void osd_acq_attach(int nsc, int p) {
+  acq_model = std::make_unique<osd_model::Acq>(nsc, p);
+  acq_nsc = nsc;
+  acq_p = p;
+}
+
+void osd_acq_reset() {
+  if (acq_model) acq_model->reset();
+}
+
+void osd_acq_counts(long long* syncs, long long* shifts, long long* misses, long long* services,
+                    long long* responses, long long* checks) {
+  osd_model::Acq* m = acq_model.get();
+  *syncs = m ? static_cast<long long>(m->syncs) : 0;
+  *shifts = m ? static_cast<long long>(m->shifts) : 0;
+  *misses = m ? static_cast<long long>(m->misses) : 0;
+  *services = m ? static_cast<long long>(m->services) : 0;
+  *responses = m ? static_cast<long long>(m->responses) : 0;
+  *checks = m ? static_cast<long long>(m->checks) : 0;
+}
+
+int osd_acq_step(const int* iv, const int* ov) {
+  osd_model::AcqIn in;
+  in.glb = decode_glb(iv);
+  for (int c = 0; c < acq_nsc; c++) {
+    const int* v = iv + AI_CTX + AI_STRIDE * c;
+    osd_model::AcqCtxIn& ci = in.ctx[c];
+    ci.ctl.state = v[AI_STATE];
+    ci.ctl.mode = v[AI_MODE];
+    ci.ctl.clear = v[AI_CLEAR] != 0;
+    ci.ctl.cma_entry = v[AI_CMA_ENTRY] != 0;
+    ci.foe_req = v[AI_FOE_REQ] != 0;
+    ci.eq_valid = v[AI_EQ_VALID] != 0;
+    ci.cpr_valid = v[AI_CPR_VALID] != 0;
+    ci.cpr_beat_idx = tag_of(v[AI_CPR_TAG]).beat_idx;
+    for (int j = 0; j < acq_p; j++) {
+      ci.quad_x[j] = static_cast<uint8_t>((v[AI_QUAD_X] >> (2 * j)) & 3);
+      ci.quad_y[j] = static_cast<uint8_t>((v[AI_QUAD_Y] >> (2 * j)) & 3);
+      ci.eq_x[j] = osd_model::Cplx(v[AI_EQ_X + 2 * j], v[AI_EQ_X + 2 * j + 1]);
+    }
+    ci.sing_check = v[AI_SING_CHECK] != 0;
+    for (int f = 0; f < 4; f++) ci.dc[f] = osd_model::Cplx(v[AI_DC + 2 * f], v[AI_DC + 2 * f + 1]);
+  }
+
+  osd_model::AcqOut out = acq_model->step(in);
+  Diff d;
+  d.check("foe_rsp.valid", out.foe_rsp.valid, ov[AO_FOE_VALID]);
+  if (out.foe_rsp.valid) {
+    d.check("foe_rsp.ctx", out.foe_rsp.ctx, ov[AO_FOE_CTX]);
+    d.check("foe_rsp.ok", out.foe_rsp.ok, ov[AO_FOE_OK]);
+    d.check("foe_rsp.at_edge", out.foe_rsp.at_edge, ov[AO_FOE_EDGE]);
+    d.check_u32("foe_rsp.freq", out.foe_rsp.freq, ov[AO_FOE_FREQ]);
+  }
+  for (int c = 0; c < acq_nsc; c++) {
+    const int* v = ov + AO_CTX + AO_STRIDE * c;
+    std::string p = "[" + std::to_string(c) + "]";
+    const osd_model::SyncOut& s = out.sync[c];
+    d.check("sync" + p + ".valid", s.valid, v[AO_SYNC_VALID]);
+    if (s.valid) {
+      d.check("sync" + p + ".beat_idx", s.beat_idx, v[AO_SYNC_BEAT]);
+      d.check("sync" + p + ".offset", s.offset, v[AO_SYNC_OFFSET]);
+      d.check("sync" + p + ".swap", s.swap, v[AO_SYNC_SWAP]);
+      d.check("sync" + p + ".quad_x", s.quad_x, v[AO_SYNC_QUAD_X]);
+      d.check("sync" + p + ".quad_y", s.quad_y, v[AO_SYNC_QUAD_Y]);
+    }
+    d.check("hdr_sf_miss" + p, out.hdr_sf_miss[c], v[AO_SF_MISS]);
+    d.check("hdr_shift" + p, out.hdr_shift[c], v[AO_SHIFT]);
+    d.check("sing_done" + p, out.sing_done[c], v[AO_SING_DONE]);
+    if (out.sing_done[c]) d.check("sing_flag" + p, out.sing_flag[c], v[AO_SING_FLAG]);
+    else d.check("sing_flag" + p, 0, v[AO_SING_FLAG]);
+  }
+  shared_message = d.text.str();
+  return d.count;
+}
+
+}  // extern "C"
+
