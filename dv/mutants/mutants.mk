@@ -20,6 +20,10 @@ MUT_CI_IDS   := $(foreach r,$(MUT_ROWS),$(if $(filter $(lastword $(subst :, ,$(r
                   $(MUT_CI_UNITS)),$(firstword $(subst :, ,$(r)))))
 MUT_ALL_UNITS := $(sort $(foreach r,$(MUT_ROWS),$(lastword $(subst :, ,$(r)))))
 
+# Rows with an equivalence proof run the proof instead of the unit test
+MUT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard dv/mutants/equiv/M*.eqy dv/mutants/equiv/M*.sby))))
+mut_target    = $(if $(filter $(1),$(MUT_EQUIV_IDS)),mutant-equiv-$(1),mutant-$(1))
+
 .PHONY: mutants mutants-all
 
 # -----------------------------------------------------------------------------
@@ -30,6 +34,9 @@ mutant-%:
 
 mutant-base-%:
 	MUT_BUILD=$(MUT_BUILD) $(MUT_SCRIPT) --baseline $*
+
+mutant-equiv-%:
+	scripts/mutants_equiv.sh $* $(MUT_BUILD)
 
 # -----------------------------------------------------------------------------
 # Summary, every run row must be killed and every baseline must pass
@@ -43,14 +50,15 @@ define mut_summary
 	  { echo "mutants: more than two waivers"; exit 1; }
 	@awk -F'\t' 'FNR == NR {if ($$1 !~ /^#/ && NF) waived[$$1] = 1; next} \
 	  ($$1 ~ /^base-/ && $$3 != "survived") || \
-	  ($$1 !~ /^base-/ && $$3 != "killed" && !($$3 == "survived" && waived[$$1])) {bad++} \
-	  $$1 !~ /^base-/ {if ($$3 == "killed") k++; else if (waived[$$1]) w++} \
+	  ($$1 !~ /^base-/ && $$3 != "killed" && $$3 != "equivalent" && \
+	   !($$3 == "survived" && waived[$$1])) {bad++} \
+	  $$1 !~ /^base-/ {if ($$3 == "killed" || $$3 == "equivalent") k++; else if (waived[$$1]) w++} \
 	  END {print "mutants: " k+0 " passed, " bad+0 " failed, " w+0 " skipped"; if (bad) exit 1}' \
 	  $(MUT_WAIVERS) $(MUT_BUILD)/$(2).tsv
 endef
 
-mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(addprefix mutant-,$(MUT_CI_IDS))
+mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(foreach i,$(MUT_CI_IDS),$(call mut_target,$(i)))
 	$(call mut_summary,$(addprefix base-,$(MUT_CI_UNITS)) $(MUT_CI_IDS),results-ci)
 
-mutants-all: $(addprefix mutant-base-,$(MUT_ALL_UNITS)) $(addprefix mutant-,$(MUT_ALL_IDS))
+mutants-all: $(addprefix mutant-base-,$(MUT_ALL_UNITS)) $(foreach i,$(MUT_ALL_IDS),$(call mut_target,$(i)))
 	$(call mut_summary,$(addprefix base-,$(MUT_ALL_UNITS)) $(MUT_ALL_IDS),results-all)

@@ -7,8 +7,8 @@
 # seen. This proof compares osd_tr_interp with the mutated copy through a
 # wrapper that qualifies cfg_epoch by valid, all other outputs unchanged.
 # Run from the repository root:
-#   dv/mutants/equiv/apply_row.sh M01 build/surv/equiv/M01
-#   eqy -f -d build/surv/equiv/M01/eqy dv/mutants/equiv/M01.eqy
+#   dv/mutants/equiv/apply_row.sh M01 build/equiv/M01
+#   eqy -f -d build/equiv/M01/eqy dv/mutants/equiv/M01.eqy
 
 # The mutant holds the register under reset, which proc reads as an
 # asynchronous load of its own output, a loop for the partitioner. The gate
@@ -22,7 +22,7 @@ opt_dff -sat
 chformal -remove
 
 [gate]
-read_slang -I rtl rtl/osd_pkg.sv build/surv/equiv/M01/rtl/osd_tr_interp.sv dv/mutants/equiv/M01_osd_tr_interp.sv --top equiv_osd_tr_interp
+read_slang -I rtl rtl/osd_pkg.sv build/equiv/M01/rtl/osd_tr_interp.sv dv/mutants/equiv/M01_osd_tr_interp.sv --top equiv_osd_tr_interp
 prep -top equiv_osd_tr_interp
 opt_dff -sat
 select -assert-count 1 t:$aldffe

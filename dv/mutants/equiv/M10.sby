@@ -9,8 +9,8 @@
 # hist_new. All other outputs therefore have the same cone in both copies,
 # and the miter proves out_valid equal from reset. Run from the repository
 # root:
-#   dv/mutants/equiv/apply_row.sh M10 build/surv/equiv/M10 osd_cpr_window_mutant
-#   sby -f -d build/surv/equiv/M10/sby dv/mutants/equiv/M10.sby
+#   dv/mutants/equiv/apply_row.sh M10 build/equiv/M10 osd_cpr_window_mutant
+#   sby -f -d build/equiv/M10/sby dv/mutants/equiv/M10.sby
 
 [options]
 mode prove
@@ -39,5 +39,5 @@ chformal -remove a:src=osd_cpr_window*
 rtl/osd_pkg.sv
 rtl/osd_cpr_trig_pkg.sv
 rtl/osd_cpr_window.sv
-build/surv/equiv/M10/rtl/osd_cpr_window_mutant.sv
+build/equiv/M10/rtl/osd_cpr_window_mutant.sv
 dv/mutants/equiv/M10_miter.sv

@@ -1,0 +1,483 @@
+.. ============================================================================
+.. mutants.rst : mutant table, drawing rule and results
+.. ============================================================================
+
+Mutants
+=======
+
+.. note::
+
+   Every row of the mutant table is a deliberate test bug. A row is applied
+   to a copy of ``rtl/`` under the build folder and never to the product
+   sources, and no product file carries a switch that enables it.
+
+1 Design
+--------
+
+The mutant flow measures whether the unit tests notice a fault in the RTL.
+It holds 30 one-line faults in one table (``dv/mutants/mutants.tsv``), drawn
+once by ``scripts/mutants_draw.py`` across the units and split evenly
+between control and data logic. ``scripts/mutants_run.sh`` copies ``rtl/``,
+replaces the row's line in the copy with its new text, builds the row's unit
+test against the copy and runs it. A row is killed when the test fails, and
+the sign-off needs every row killed.
+
+A surviving row gets a new test, or is shown equivalent to the product with
+eqy or mcy. At most two rows may be waived instead, each with a reason in
+section 7. The table is committed before any row is run. A row leaves the
+table only if it does not build or its line is gone, and a later draw only
+appends rows.
+
+2 Drawing rule
+--------------
+
+2.1 Candidate lines
+^^^^^^^^^^^^^^^^^^^
+
+A candidate is a line of logic in ``rtl/osd_*.sv`` that belongs to a unit
+with its own unit test and to which at least one operator of section 3
+applies. Files are assigned to units by name, so ``osd_tr_loop.sv`` belongs
+to ``osd_tr``. Packages (``*_pkg.sv``), ``osd_types.svh``, ``osd_lane.sv``
+and ``osd_top.sv`` are excluded, because they have no unit test of their own.
+
+A line of logic lies in a module body and is one of the following: the
+condition of an ``if`` or ``else if``, an ``assign`` or procedural
+assignment, a ``return`` statement, or a continuation line of one of these.
+Comments, banners, declarations, ``for`` and ``case`` headers, block
+keywords, port connections, ``if (!rst_n)`` headers and everything between
+``ifdef``/``ifndef`` and ``endif`` are excluded. The assertion section, from
+its ruled title to ``endmodule``, is excluded too.
+
+2.2 Control and data
+^^^^^^^^^^^^^^^^^^^^
+
+A line is control when it is a branch condition, when it contains a ``?``
+selection, or when it assigns a signal that is declared as a single bit in
+its file or whose name or field names a handshake, state, counter, pointer,
+enable, request, flag or interrupt (``valid``, ``ready``, ``state``,
+``count``, ``ptr``, ``pending``, ``clear``, ``enable``, ``irq`` and the
+similar words listed in the script). Every other line is data. A
+continuation line takes the class of its statement.
+
+2.3 Shares and the draw
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The 30 rows are shared among the units in proportion to their candidate
+lines, by largest remainder. The 15 control rows are shared the same way
+over the unit shares, capped by each unit's control candidates, and the
+rest of each share is data.
+
+All candidates of all units are listed as ``file:line``, sorted, and put in
+one order by ``shuf``. The random source of ``shuf`` is 1 MiB of AES-256-CTR
+key stream made by ``openssl enc`` from a constant in the script and the
+number of rows already in the table, so the draw repeats exactly without a
+committed seed file. The order is walked from the top, and a line is taken
+while its unit and class still have room.
+
+Each taken line gets one fault. The operators of section 3 that apply to it
+are listed in the order of that table, and the one at index CRC-32 of
+``file:old text`` modulo their number is used, on its first match in the
+line.
+
+3 Operators
+-----------
+
+The operator list is fixed. An operator acts only on the condition of an
+``if`` line, on the right-hand side of an assignment or ``return``, or on a
+whole continuation line, and always on its first match there.
+
+.. list-table:: Mutation operators
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Operator
+     - Fault
+     - Change
+   * - ``cond_invert``
+     - invert a condition
+     - ``if (a)`` becomes ``if (!(a))``
+   * - ``logic_swap``
+     - swap a logical operator
+     - ``&&`` and ``||`` are exchanged, and so are ``&`` and ``|``
+   * - ``cmp_change``
+     - change a comparison
+     - ``<`` and ``<=``, ``>`` and ``>=``, ``==`` and ``!=`` are exchanged
+   * - ``const_plus1``
+     - off-by-one on a constant
+     - the first literal is incremented, a sized literal wrapping within its
+       width. The upper bound of a range ``[a:b]`` is skipped, because its
+       increment is truncated away and the mutant would be equivalent.
+   * - ``bit_invert``
+     - invert a right-hand side bit
+     - ``1'b0`` and ``1'b1`` are exchanged, or ``~`` is placed before a
+       one-bit signal
+   * - ``drop_reset``
+     - drop a reset or clear assignment
+     - ``x <= v;`` in a reset or clear branch becomes ``x <= x;``
+   * - ``arith_swap``
+     - swap ``+`` and ``-``
+     - a binary ``+`` becomes ``-`` and the reverse
+
+4 Runs
+------
+
+A row is run by ``scripts/mutants_run.sh ID`` from the repository root. The
+copy is placed in ``build/mut/ID/rtl`` (or under ``MUT_BUILD``), and the test
+is built with the Verilator options of the Makefile except that the C++ is
+compiled at ``-O0`` with one job, because the build dominates the cost of a
+row (section 6.2). The test runs with the Makefile's plusargs
+(``+verilator+rand+reset+2 +verilator+seed+1``) under a wall-clock limit of
+600 s.
+
+The outcome of a run is one of the following.
+
+.. list-table:: Run outcomes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - the test failed by a model mismatch, an assertion, ``$fatal`` or the
+       testbench's cycle watchdog
+   * - survived
+     - the test printed ``TEST PASSED``
+   * - build-error
+     - the copy did not build. This is no kill, and the row leaves the table.
+   * - timeout
+     - the wall-clock limit stopped the build or the run. This is no kill.
+   * - line-gone
+     - the old text is no longer in the file. The row leaves the table.
+
+When the line number no longer holds the old text but exactly one line of
+the file does, the fault is applied there.
+
+A row that has a proof file ``dv/mutants/equiv/ID.eqy`` or ``ID.sby`` is
+not run against its test. ``scripts/mutants_equiv.sh`` writes the mutated
+copy under ``build/equiv/ID`` with ``dv/mutants/equiv/apply_row.sh`` and
+runs the proof, and the row counts as equivalent only when the tool ends
+with ``DONE (PASS)``.
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/ci_units.txt``, and ``make mutants-all`` runs every row. Both
+first run each unit's test on an unchanged copy, which must pass, and both
+fail unless every row is killed, proved equivalent or waived in
+``dv/mutants/waivers.tsv``. A unit is added to ``ci_units.txt`` in the
+landing where its own unit test first passes. The targets run rows in
+parallel with ``make -j``, each build using one job.
+
+5 Table
+-------
+
+The table is included below as committed. Its columns are the row
+identifier, the unit, the file and line, the class, the operator, the old
+and new text of the line without its indentation, and the test that must
+catch the row.
+
+.. include:: ../dv/mutants/mutants.tsv
+   :literal:
+
+6 Results
+---------
+
+6.1 Outcomes
+^^^^^^^^^^^^
+
+Every row was run with ``make mutants-all`` after the table was committed,
+and every unchanged baseline passed. Four rows survived that run. Row M07
+was then killed by a new case of ``unit-osd_cpr`` (a reset in mid-traffic
+with a control set away from the reset values), and rows M01, M10 and M13
+were proved equivalent by the proof files named in the table. The times are
+the build and run wall-clock seconds of each row on a shared, loaded
+machine, or the proof time for an equivalent row.
+
+.. list-table:: Mutant outcomes
+   :header-rows: 1
+   :widths: 7 13 9 13 10 34 7 7
+
+   * - Row
+     - Unit
+     - Class
+     - Operator
+     - Outcome
+     - Caught by
+     - Build s
+     - Run s
+   * - M01
+     - ``osd_tr``
+     - control
+     - ``drop_reset``
+     - equivalent
+     - ``dv/mutants/equiv/M01.eqy``
+     - -
+     - 143
+   * - M02
+     - ``osd_tr``
+     - data
+     - ``bit_invert``
+     - killed
+     - ``unit-osd_tr``, ERROR cycle 1: sf_boundary got 1 expected 0
+     - 93
+     - 0
+   * - M03
+     - ``osd_tr``
+     - data
+     - ``drop_reset``
+     - killed
+     - ``unit-osd_tr``, ERROR cycle 876: x[3].re got 142 expected 48
+     - 62
+     - 1
+   * - M04
+     - ``osd_tr``
+     - control
+     - ``cond_invert``
+     - killed
+     - ``unit-osd_tr``, ERROR cycle 20: x[7].re got -82 expected -197
+     - 74
+     - 0
+   * - M05
+     - ``osd_tr``
+     - data
+     - ``arith_swap``
+     - killed
+     - ``unit-osd_tr``, ERROR cycle 18: y[0].re got 106 expected 108
+     - 80
+     - 0
+   * - M06
+     - ``osd_mimo``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_mimo``, [tb_osd_mimo.u_default.fail] 150 mismatch: eq symbol 0: x -2048,-2048 ...
+     - 155
+     - 33
+   * - M07
+     - ``osd_cpr``
+     - control
+     - ``drop_reset``
+     - killed
+     - ``unit-osd_cpr``, [13321] ERROR ft_word -30242816, expected 0
+     - 111
+     - 19
+   * - M08
+     - ``osd_cpr``
+     - control
+     - ``bit_invert``
+     - killed
+     - ``unit-osd_cpr``, [30] ERROR beat 0 slip 1, expected 0
+     - 155
+     - 0
+   * - M09
+     - ``osd_cpr``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_cpr``, [55] ERROR ft_word 122336, expected 122512
+     - 117
+     - 0
+   * - M10
+     - ``osd_cpr``
+     - control
+     - ``bit_invert``
+     - equivalent
+     - ``dv/mutants/equiv/M10.sby``
+     - -
+     - 299
+   * - M11
+     - ``osd_cpr``
+     - data
+     - ``drop_reset``
+     - killed
+     - ``unit-osd_cpr``, [5543] ERROR ft_word 14508, expected 8384
+     - 115
+     - 7
+   * - M12
+     - ``osd_demap``
+     - control
+     - ``logic_swap``
+     - killed
+     - ``unit-osd_demap``, status mismatch cycle 33381: dut 1 79231813014261972661600256001
+     - 63
+     - 23
+   * - M13
+     - ``osd_demap``
+     - data
+     - ``bit_invert``
+     - equivalent
+     - ``dv/mutants/equiv/M13.eqy``
+     - -
+     - 477
+   * - M14
+     - ``osd_demap``
+     - control
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_demap``, status mismatch cycle 1114: dut 1 79231812940449660393340272642
+     - 70
+     - 35
+   * - M15
+     - ``osd_demap``
+     - data
+     - ``drop_reset``
+     - killed
+     - ``unit-osd_demap``, end mismatch cycle 32: dut 1 miss 1 low 0 snr 9451, model 1 miss 1 ...
+     - 84
+     - 34
+   * - M16
+     - ``osd_upd``
+     - control
+     - ``cond_invert``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][0][2]: got 0 expected 4194304
+     - 98
+     - 95
+   * - M17
+     - ``osd_upd``
+     - control
+     - ``drop_reset``
+     - killed
+     - ``unit-osd_upd``, [35] %Error: osd_upd.sv:669: Assertion failed in ...
+     - 104
+     - 1
+   * - M18
+     - ``osd_upd``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][3][2]: got 4190208 expected 4194304
+     - 102
+     - 74
+   * - M19
+     - ``osd_upd``
+     - data
+     - ``arith_swap``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 545 rpt[1]: got ...
+     - 95
+     - 78
+   * - M20
+     - ``osd_upd``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 89 rpt[1]: got ...
+     - 85
+     - 95
+   * - M21
+     - ``osd_acq``
+     - control
+     - ``cmp_change``
+     - killed
+     - ``unit-osd_acq``, ERROR: cycle 9699: estimator response 178393088, expected 68719476736
+     - 125
+     - 33
+   * - M22
+     - ``osd_acq``
+     - control
+     - ``bit_invert``
+     - killed
+     - ``unit-osd_acq``, ERROR: cycle 6645: estimator response 68747735040, expected ...
+     - 107
+     - 24
+   * - M23
+     - ``osd_acq``
+     - control
+     - ``cmp_change``
+     - killed
+     - ``unit-osd_acq``, ERROR: cycle 8040: estimator response 85630910464, expected ...
+     - 91
+     - 41
+   * - M24
+     - ``osd_acq``
+     - data
+     - ``arith_swap``
+     - killed
+     - ``unit-osd_acq``, ERROR: cycle 6296: estimator response 68719476736, expected ...
+     - 127
+     - 57
+   * - M25
+     - ``osd_acq``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_acq``, ERROR: cycle 5513 ctx 1: sing 1/0, expected 1/1
+     - 218
+     - 46
+   * - M26
+     - ``osd_ctx``
+     - control
+     - ``cond_invert``
+     - killed
+     - ``unit-osd_ctx``, fsm mismatch ctx 1 t=145: dut ctl 121 cmd.apply 0 foe_req 0 sing 0 ...
+     - 95
+     - 74
+   * - M27
+     - ``osd_ctx``
+     - data
+     - ``cmp_change``
+     - killed
+     - ``unit-osd_ctx``, sched mismatch nsc=2 t=0: dut 1056 take 0 tick 1, model 1024 take 0 ...
+     - 98
+     - 0
+   * - M28
+     - ``osd_ctx``
+     - control
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_ctx``, [95] %Error: osd_ctx_sched.sv:296: Assertion failed in ...
+     - 68
+     - 0
+   * - M29
+     - ``osd_regs``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_regs``, 646 mismatch: read 0x150 data 0x00010000 expected 0x00000000
+     - 65
+     - 1
+   * - M30
+     - ``osd_regs``
+     - control
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_regs``, 5446 mismatch: write 0x154 pslverr 0 expected 1
+     - 52
+     - 0
+
+6.2 Cost per row
+^^^^^^^^^^^^^^^^
+
+The C++ optimization level was chosen from the unchanged unit tests, built
+with one job on a lightly loaded machine. The run times of ``osd_regs`` are
+below one second.
+
+.. list-table:: Baseline build and run times
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - C++ flags
+     - ``osd_mimo`` build s
+     - ``osd_mimo`` run s
+     - ``osd_regs`` build s
+   * - ``-O2``, two jobs (Makefile)
+     - 193
+     - 3
+     - 121
+   * - ``-O1``, one job
+     - 193
+     - not measured
+     - 127
+   * - ``-O0``, one job
+     - 82 to 98
+     - 25 to 28
+     - 54 to 63
+
+At ``-O0`` a row of ``osd_mimo`` costs about two minutes and a row of
+``osd_regs`` about one minute on an idle machine. Under load the
+``osd_mimo`` build of row M06 took 654 s. Killed rows end early, so the
+run time of a surviving row of ``osd_mimo`` is the largest.
+
+7 Waivers
+---------
+
+No row is waived, and ``dv/mutants/waivers.tsv`` is empty.
