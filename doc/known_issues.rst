@@ -18,19 +18,22 @@ failure is reported without failing the run.
      - Issue
      - Reason or state
    * - 1
-     - ``acq_lone``, ``acq_all``, ``isolation`` and ``llr_vs_model`` fail
-       at the top level.
-     - Contexts do not reach TRACK within the targets on the RTL yet.
+     - Acquisition on the RTL is tested on AWGN cases only. The impaired
+       cases (carrier offset, phase noise, DGD, rotation, sampling offset,
+       the Rs/8 edge and the singularity) are not run at the top level.
+     - Case files exist (``dv/tests/gen_cases.py``), the tests are not in
+       the list yet.
    * - 2
      - Fixed-point penalty of 0.3 dB against the floating-point model is not
        measured.
-     - Needs contexts tracking at the top level (entry 1).
+     - The comparison of the two receivers on the same samples is not built.
    * - 3
      - 16QAM BER within 0.5 dB of theory at 1e-2 is not measured on the
-       RTL.
-     - Needs contexts tracking at the top level (entry 1). On the
-       floating-point model the penalty is 0.47 dB, which leaves almost no
-       margin for the fixed-point loss.
+       RTL. At the default LLR scale of 1.0 about 5% of the 16QAM LLRs are
+       zero, which costs about 2e-2 in BER if they are counted as guesses.
+     - On the floating-point model the penalty is 0.47 dB, which leaves
+       almost no margin for the fixed-point loss. The default LLR scale
+       suits QPSK, and 16QAM needs a larger one programmed by software.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).
@@ -50,15 +53,15 @@ failure is reported without failing the run.
        that a one-tap tracker cannot cancel.
      - Open. A short symbol-spaced tracker is the likely fix.
    * - 8
-     - The C++ model does not yet cover ``osd_upd``, ``osd_ctx``,
-       ``osd_acq`` and ``osd_regs``.
-     - The lane units are checked bit for bit, the shared units only by
-       their own unit testbenches.
+     - The chained lane model of the scoreboard is not built.
+     - Every unit is checked by its own probe in every cycle, and the
+       streams against the ``osd_demap`` model. ``osd_regs`` has no C++
+       model and is checked against the C header by its testbench.
    * - 9
      - The unit reference classes of the unit testbenches were written by
        the designer of each unit.
      - They are independent of the RTL only through the unit document. The
-       C++ lane models are independent.
+       C++ models of every unit but ``osd_regs`` are independent.
    * - 10
      - The engine's capture buffer holds about 79 kbit of flops at the
        default build.
@@ -75,10 +78,26 @@ failure is reported without failing the run.
    * - 13
      - The corner case of one subcarrier changing modulation while a
        second resets and two track is not built.
-     - Needs contexts tracking at the top level (entry 1).
+     -
    * - 14
      - Coverage (``make coverage``) is not built.
      -
    * - 15
-     - The default build is not synthesized and timed end to end yet.
-     -
+     - The default build is not synthesized and timed end to end, and
+       ``osd_tr``, ``osd_mimo``, ``osd_cpr``, ``osd_upd`` and ``osd_acq``
+       are not timed alone.
+     - Synthesis of ``osd_mimo`` at the default size reached 1.4 million
+       generic cells and did not finish on the flow machine.
+   * - 16
+     - The floating-point model keeps the free phase of the polarization
+       tracker's diagonal that the RTL no longer adapts.
+     - The model's tracking penalty (entry 5) may change once it follows.
+   * - 17
+     - The ``isolation`` test runs for one context position and one
+       disturbance of the others.
+     - The sweep over positions and behaviours is not built.
+   * - 18
+     - The row-shift path from the header search through ``osd_ctx`` to
+       the engine, and the Rs/4 retry at the spectrum edge, are not run at
+       the top level.
+     - Each part is tested in its own unit testbench only.
