@@ -76,7 +76,9 @@ The unit testbenches are listed below. Each runs with ``make unit-<unit>``.
 
 The tests of ``dv/tests/top.list`` run with ``make test-top``. The list
 gives each test's build and whether it is expected to pass or is on the
-known-issues list.
+known-issues list. Every top-level test also runs the probes, which compare
+every unit but ``osd_regs`` with its C++ model in every cycle. The tests
+are listed below.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -85,16 +87,17 @@ known-issues list.
      - Checks
    * - ``smoke``, ``smoke_full``
      - registers, enables through APB, beats through every lane, status
-       records, every lane unit against its model in every cycle
+       records
    * - ``reset_mid_traffic``, ``reset_mid_traffic_full``
      - reset under traffic, an APB access and an input beat in the first
        cycle after release
-   * - ``acq_lone``, ``acq_all``
-     - acquisition to TRACK within the targets, measured in symbols
+   * - ``acq_lone``, ``acq_all``, ``acq_all_16qam``, ``acq_four_full``
+     - acquisition to TRACK within the targets, measured in symbols, alone,
+       two at once (QPSK and 16QAM) and four at once on the default build
    * - ``isolation``
      - a tracking context's LLR and status streams compared bit for bit
        between two runs that differ only in what the other contexts do
-   * - ``llr_vs_model``
+   * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
@@ -131,7 +134,7 @@ below. A figure in any document names the make target that measured it.
      - ``make test-py`` (model), ``acq_lone`` (RTL)
    * - four at once
      - 65,536 symbols or fewer
-     - ``make test-py`` (model), ``acq_all`` (RTL)
+     - ``make test-py`` (model), ``acq_four_full`` (RTL)
    * - isolation
      - bit-identical LLR and status streams
      - ``isolation``
@@ -184,6 +187,7 @@ The corner cases of the requirements and their tests are listed below.
 ========
 
 CI runs the default build (four subcarriers, P = 8, 11 taps) in
-``smoke_full`` and ``reset_mid_traffic_full``, and the reduced build of
-two subcarriers, P = 4 and 7 taps, in the other top-level tests. The unit
+``smoke_full``, ``reset_mid_traffic_full`` and ``acq_four_full``, and the
+reduced build of two subcarriers, P = 4 and 7 taps, in the other top-level
+tests. The unit
 testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between them.
