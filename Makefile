@@ -98,11 +98,13 @@ test-top:
 
 test: test-unit test-py test-top
 
-# Four builds at a time with two compile jobs each
+# Unit builds four at a time with two compile jobs each, then the
+# top-level builds with every core
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) -j4 JOBS=2 test
+	$(MAKE) -j4 JOBS=2 test-unit test-py
+	$(MAKE) test-top
 	$(MAKE) -j3 formal
 	$(MAKE) -j4 mutants
 

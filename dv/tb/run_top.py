@@ -93,10 +93,14 @@ def main():
     opts = parser.parse_args()
     out = opts.build.resolve()
     tests = [t for t in read_list() if not opts.tests or t[0] in opts.tests]
-    # Build every parameter set at once, sharing the jobs
-    builds = sorted({params for _, params, _, _ in tests}, key=str)
-    share = max(1, opts.jobs // max(1, len(builds)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) or 1) as pool:
+    # Two builds at a time with half the jobs each, the largest first, so the
+    # long default build starts at once and the small ones fill in beside it
+    def size(params):
+        return 0 if isinstance(params[0], str) else params[0] * params[1] * params[2]
+
+    builds = sorted({params for _, params, _, _ in tests}, key=size, reverse=True)
+    share = max(1, opts.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         exes = dict(zip(builds, pool.map(lambda params: build(out, params, share), builds)))
 
     # Case files first, then every test in parallel
