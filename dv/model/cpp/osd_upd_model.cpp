@@ -285,7 +285,9 @@ UpdOut Upd::step(const UpdIn& in) {
       int i = ((ci.ref_tag.beat_idx - b.entries[0].beat_idx) % beats + beats) % beats;
       if (i >= static_cast<int>(b.entries.size())) continue;
       Entry& e = b.entries[i];
-      if (e.beat_idx != ci.ref_tag.beat_idx || e.nco_epoch != ci.ref_tag.nco_epoch) continue;
+      if (e.beat_idx != ci.ref_tag.beat_idx || e.nco_epoch != ci.ref_tag.nco_epoch ||
+          e.framed != ci.ref_tag.framed)
+        continue;
       e.paired = true;
       for (int q = 0; q < 2; q++)
         for (int o = 0; o < 2; o++) e.ref[q][o] = ci.ref[q][o];
@@ -307,6 +309,7 @@ UpdOut Upd::step(const UpdIn& in) {
         Entry e;
         e.beat_idx = di.win_tag.beat_idx;
         e.nco_epoch = di.win_tag.nco_epoch;
+        e.framed = di.win_tag.framed;
         for (int q = 0; q < 2; q++)
           for (int pol = 0; pol < 2; pol++)
             for (int k = 0; k < n_; k++) e.win[q][pol][k] = di.win[q][pol][k];

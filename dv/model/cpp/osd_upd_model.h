@@ -73,6 +73,7 @@ class Upd {
   struct Entry {
     int beat_idx = 0;
     int nco_epoch = 0;
+    bool framed = false;
     Cplx win[2][2][UPD_MAX_NTAPS];
     bool paired = false;
     Cplx ref[2][2];
