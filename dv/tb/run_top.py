@@ -104,10 +104,11 @@ def main():
         exes = dict(zip(builds, pool.map(lambda params: build(out, params, share), builds)))
 
     # Case files first, then every test in parallel
-    for _, params, _, plusargs in tests:
+    case_dirs = {}
+    for name, params, _, plusargs in tests:
         case = [a.split("=", 1)[1] for a in plusargs if a.startswith("+case=")]
         if case and exes[params] is not None:
-            cases(out, params, case)
+            case_dirs[name] = cases(out, params, case)
 
     def one(test):
         name, params, expect, plusargs = test
@@ -115,9 +116,8 @@ def main():
         if exe is None:
             return (name, expect, "FAIL (build)")
         args = list(plusargs)
-        case = [a.split("=", 1)[1] for a in args if a.startswith("+case=")]
-        if case:
-            args.append(f"+case_dir={cases(out, params, case)}")
+        if name in case_dirs:
+            args.append(f"+case_dir={case_dirs[name]}")
         log = out / f"{name}.log"
         if "+test=isolation" in args:
             dump = out / f"{name}.ref.txt"
