@@ -204,9 +204,9 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
    * - 0x18
      - ``LLR``
      - SH
-     - 7:0, 15:8
-     - ``llr_scale`` (Q3.5), ``hdr_thresh``
-     - 0x00006020
+     - 7:0, 15:8, 23:16
+     - ``llr_scale_qpsk`` (Q3.5), ``hdr_thresh``, ``llr_scale_16qam`` (Q3.5)
+     - 0x00806020
    * - 0x1C
      - ``SNR_THRESH``
      - SH
@@ -231,6 +231,12 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - 11:0, 27:16
      - ``rde_updates``, ``dd_updates``
      - 0x00C800C8
+   * - 0x2C
+     - ``SYNC_THRESH``
+     - SH
+     - 6:0
+     - ``sync_thresh``, header symbols to match of 64
+     - 48
    * - 0x40
      - ``STATE``
      - RO
@@ -289,7 +295,10 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
 The status registers show ``sts[c]`` of the current cycle. The reset
 values of the engine steps and loop gains are starting points, and the
 scale of ``cma_thresh``, ``FOE_THRESH`` and the loop gains is set by the
-consuming units.
+consuming units. ``osd_demap`` applies ``llr_scale_16qam`` to beats
+demapped as 16QAM and ``llr_scale_qpsk`` to QPSK beats. The header search
+of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
+symbols match.
 
 10.2.4 Shadow copy
 ^^^^^^^^^^^^^^^^^^
@@ -312,8 +321,9 @@ which ``table_take`` is high and ``TABLE_APPLY`` is set, and
 ^^^^^^^^^^^^^^^^^
 
 Each context has six causes. A cause sets its ``INT_STATUS`` bit at the end
-of the cycle in which its condition holds. The previous-cycle values below
-are registers with reset values OFF, 0 and 0.
+of the cycle in which its condition holds. The previous-cycle values of
+``sts[c].state``, ``evt[c].buf_error`` and ``evt[c].wd_expired`` are
+registers with reset values OFF, 0 and 0.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -326,7 +336,7 @@ are registers with reset values OFF, 0 and 0.
      - ``sts[c].state`` is TRACK and was not in the previous cycle
    * - 1
      - loss of lock
-     - ``sts[c].cnt.lol_count`` equals its previous value plus one
+     - ``sts[c].lol`` is high
    * - 2
      - entered BACKOFF
      - ``sts[c].state`` is BACKOFF and was not in the previous cycle
@@ -339,6 +349,10 @@ are registers with reset values OFF, 0 and 0.
    * - 5
      - slip
      - ``evt[c].slip`` is high
+
+``sts[c].lol`` is the ``lol[c]`` output of ``osd_ctx``. It is high in the
+cycle at whose end a loss of lock is counted, also when ``lol_count`` is
+saturated, so the cause still fires once the counter has stopped.
 
 ``irq`` is a register, set at the end of every cycle in which any context
 has a bit set in both ``INT_STATUS`` and ``INT_ENABLE``. A cause in cycle

@@ -16,9 +16,10 @@ on another context.
 In this document a cycle is one period of ``clk``, and a signal "in cycle t"
 is the value it holds between the rising edges that start and end cycle
 ``t``. Every output is driven from a register except ``sched``, which is
-decoded from registers in the cycle it is valid, and ``ctl[c].mode``, which is
-decoded from the state register and ``ctx_cfg[c]``. ``NSC``, ``SC`` and ``LEAD``
-stand for ``CFG.nsc``, ``CFG.slot_cycles`` and ``CFG.lead``.
+decoded from registers in the cycle it is valid, ``ctl[c].mode``, which is
+decoded from the state register and ``ctx_cfg[c]``, and ``lol[c]``, which is
+decoded from the state register and the inputs of the cycle. ``NSC``,
+``SC`` and ``LEAD`` stand for ``CFG.nsc``, ``CFG.slot_cycles`` and ``CFG.lead``.
 
 2 Ports
 =======
@@ -85,6 +86,9 @@ The ports are listed below. Context-indexed ports have one entry per context.
    * - ``cnt[c]``
      - out
      - saturating event counters
+   * - ``lol[c]``
+     - out
+     - loss of lock counted, one cycle
    * - ``foe_word[c]``
      - out
      - last frequency word sent with ``apply_freq``
@@ -304,7 +308,9 @@ becomes its value + 1 when ``hdr_miss`` is set and 0 otherwise, and the SNR
 run count likewise with ``snr_low``. Loss of lock occurs when a run count
 reaches ``max(miss_limit, 1)``, or on ``evt[c].buf_error``, or when
 ``evt[c].wd_expired`` is high. Loss of lock increments ``lol_count`` and
-enters CMA.
+enters CMA. ``lol[c]`` is high in every cycle at whose end a loss of lock is
+counted, whether or not ``lol_count`` is saturated, and low in every other
+cycle. ``osd_regs`` raises the loss-of-lock interrupt from it.
 
 4.8 Counters
 ------------

@@ -39,8 +39,8 @@ The ports are listed below.
      - Use
    * - ``ctx_cfg``
      - in
-     - active control set: ``mod16``, ``llr_scale``, ``snr_thresh``,
-       ``hdr_thresh``
+     - active control set: ``mod16``, ``llr_scale_qpsk``,
+       ``llr_scale_16qam``, ``snr_thresh``, ``hdr_thresh``
    * - ``ctl``
      - in
      - lock state, ``clear``, ``snr_win_start``
@@ -76,8 +76,8 @@ The ports are listed below.
 3 Control set
 =============
 
-The unit holds one copy of ``mod16``, ``llr_scale``, ``snr_thresh`` and
-``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
+The unit holds one copy of ``mod16``, ``llr_scale_qpsk``,
+``llr_scale_16qam``, ``snr_thresh`` and ``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
 ``tag.sof`` set, when its ``tag.cfg_epoch`` differs from that of the previous
 valid beat, or when it is the first valid beat after reset or a clear. That beat and every later beat
 use the copy, and each beat carries its fields through the pipeline.
@@ -114,7 +114,10 @@ metrics, in the units of ``x``, are the max-log LLRs divided by ``4D``.
 4.2 Scale, rounding and saturation
 ----------------------------------
 
-With ``s`` the unsigned ``llr_scale`` (Q3.5), ``v = m·s`` and the LLR is
+The scale ``s`` is the unsigned ``llr_scale_16qam`` (Q3.5) for a beat whose
+``mod16`` is set and ``llr_scale_qpsk`` (Q3.5) otherwise, so the bit that
+selects the metrics of section 4.1 also selects the scale. Both scales come
+from the beat's copy of the control set. With ``v = m·s`` the LLR is
 
 ``L = clip((v + 2048 - [v < 0]) >>> 12, -31, +31)``
 
@@ -123,6 +126,19 @@ the nearest integer with ties away from zero. A scale of 32 gives an LLR of
 ``m/128``. An LLR is saturated when the shifted value lies outside -31 to
 +31. LLRs are computed for every symbol position, header and pilot included,
 with the beat's modulation, and placed at bit ``48j + 24q + 6b``.
+
+The reset values are 32 (1.0) for QPSK and 128 (4.0) for 16QAM. On its
+point (``|x| = 384``) a QPSK symbol gives an LLR of 9 at 1.0. The 16QAM
+metrics on the points are 128 for the inner points and for ``i0`` and
+``q0``, and 512 for ``i1`` and ``q1`` of the outer points, which give LLRs
+of only 1 and 4 at 1.0. Over 14 to 20 dB of Es/N0 the noise per dimension has a
+standard deviation of 57 to 29 (0.45 D to 0.22 D). At 1.0 an LLR is zero
+when ``|m| <= 63``, so a noise of half of D toward a decision boundary,
+1.1 standard deviations at 14 dB, already zeroes it. At 4.0 the points give
+LLRs of 4 and 16, an LLR is zero only for ``|m| <= 15``, and the largest
+LLR saturates only from ``|x| = 632`` on, which needs 248 of noise on an
+outer point (4.3 standard deviations at 14 dB). The outer points then use
+about half of the 6-bit range and keep the rest for the noise.
 
 5 Payload, header and slips
 ===========================
