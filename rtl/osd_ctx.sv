@@ -20,14 +20,14 @@ module osd_ctx
     output logic                       table_take,
 
     // Lanes and shared units
-    input osd_lane_evt_t [CFG.nsc-1:0] evt,
-    input osd_upd_rpt_t  [CFG.nsc-1:0] rpt,
-    input osd_foe_rsp_t                foe_rsp,
-    input osd_sync_t     [CFG.nsc-1:0] sync,
-    input logic          [CFG.nsc-1:0] hdr_sf_miss,
+    input osd_lane_evt_t [CFG.nsc-1:0]      evt,
+    input osd_upd_rpt_t  [CFG.nsc-1:0]      rpt,
+    input osd_foe_rsp_t                     foe_rsp,
+    input osd_sync_t     [CFG.nsc-1:0]      sync,
+    input logic          [CFG.nsc-1:0]      hdr_sf_miss,
     input logic          [CFG.nsc-1:0][1:0] hdr_shift,
-    input logic          [CFG.nsc-1:0] sing_done,
-    input logic          [CFG.nsc-1:0] sing_flag,
+    input logic          [CFG.nsc-1:0]      sing_done,
+    input logic          [CFG.nsc-1:0]      sing_flag,
 
     // Control
     output osd_ctx_ctl_t [CFG.nsc-1:0]            ctl,
@@ -36,6 +36,7 @@ module osd_ctx
     output logic         [CFG.nsc-1:0]            foe_req,
     output logic         [CFG.nsc-1:0]            sing_check,
     output osd_ctx_cnt_t [CFG.nsc-1:0]            cnt,
+    output logic         [CFG.nsc-1:0]            lol,
     output logic         [CFG.nsc-1:0][NCO_W-1:0] foe_word
 );
 
@@ -70,6 +71,7 @@ module osd_ctx
         .foe_req    (foe_req[c]),
         .sing_check (sing_check[c]),
         .cnt        (cnt[c]),
+        .lol        (lol[c]),
         .foe_word   (foe_word[c])
     );
 

@@ -21,21 +21,22 @@ module osd_ctx_fsm
 
     // Events, reports and frame sync are read in part
     /* verilator lint_off UNUSEDSIGNAL */
-    input osd_lane_evt_t evt,
-    input osd_upd_rpt_t  rpt,
-    input osd_foe_rsp_t  foe_rsp,
-    input osd_sync_t     sync,
+    input osd_lane_evt_t       evt,
+    input osd_upd_rpt_t        rpt,
+    input osd_foe_rsp_t        foe_rsp,
+    input osd_sync_t           sync,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          hdr_sf_miss,
-    input logic [1:0]    hdr_shift,
-    input logic          sing_done,
-    input logic          sing_flag,
+    input logic                hdr_sf_miss,
+    input logic          [1:0] hdr_shift,
+    input logic                sing_done,
+    input logic                sing_flag,
 
     output osd_ctx_ctl_t             ctl,
     output osd_cmd_t                 cmd,
     output logic                     foe_req,
     output logic                     sing_check,
     output osd_ctx_cnt_t             cnt,
+    output logic                     lol,
     output logic         [NCO_W-1:0] foe_word
 );
 
@@ -128,7 +129,7 @@ module osd_ctx_fsm
   logic [RUN_W-1:0] hdr_run_next;
   logic [RUN_W-1:0] snr_run_next;
   logic [RUN_W-1:0] run_limit;
-  logic             lol;
+  logic             lost;
   logic             own_rsp;
   logic [      3:0] k_next;
 
@@ -147,7 +148,7 @@ module osd_ctx_fsm
     settle_next = sat_add(q.settle, rpt.updates);
     hdr_run_next = evt.hdr_miss ? q.hdr_run + 1'b1 : '0;
     snr_run_next = evt.snr_low ? q.snr_run + 1'b1 : '0;
-    lol          = evt.buf_error || evt.wd_expired ||
+    lost         = evt.buf_error || evt.wd_expired ||
                    (evt.sf_closed && ((hdr_run_next >= run_limit) || (snr_run_next >= run_limit)));
   end
 
@@ -291,7 +292,7 @@ module osd_ctx_fsm
           d.hdr_run = hdr_run_next;
           d.snr_run = snr_run_next;
         end
-        if (lol) begin
+        if (lost) begin
           d.cnt.lol_count = sat_inc(q.cnt.lol_count);
           go_cma          = 1'b1;
         end
@@ -394,6 +395,9 @@ module osd_ctx_fsm
   assign cnt        = q.cnt;
   assign foe_word   = q.foe_word;
 
+  // Counted loss of lock, also with the counter saturated
+  assign lol        = (q.state == LOCK_TRACK) && lost && !issue;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -420,6 +424,28 @@ module osd_ctx_fsm
   a_pulses_one_hot_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     q.cma_entry |-> (q.state == LOCK_CMA) && q.init);
+
+  // every counted loss of lock is an event, and every event counts
+  logic [CNT_W-1:0] lol_count_q;
+  logic             lol_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_count_q <= '0;
+      lol_q       <= 1'b0;
+    end else begin
+      lol_count_q <= cnt.lol_count;
+      lol_q       <= lol;
+    end
+  end
+
+  a_lol_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lol_q || (cnt.lol_count != lol_count_q) || (cnt.lol_count == '1));
+
+  a_lol_count_by_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cnt.lol_count == lol_count_q) || lol_q || q.clear);
 
   a_known_state :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -295,6 +295,56 @@ module osd_ctx_sched
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ptr_q) < NSC);
 
+`ifndef FORMAL
+  logic               decide_q;
+  logic  [SLOT_W-1:0] decided_slot_q;
+  pend_t              decision_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_q       <= 1'b0;
+      decided_slot_q <= '0;
+      decision_q     <= '0;
+    end else begin
+      decide_q            <= decide;
+      decided_slot_q      <= next_slot;
+      decision_q.valid    <= dec_valid;
+      decision_q.reserved <= entry.reserved;
+      decision_q.cleared  <= 1'b0;
+      decision_q.owner    <= dec_ctx;
+    end
+  end
+
+  // a pending entry holds the decision made for its slot
+  a_pend_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !decide_q || (pend_q[decided_slot_q] == decision_q));
+
+  // only a decision or the owner's own clear changes an entry
+  logic  [ROUND_SLOTS-1:0] keep;
+  logic  [ROUND_SLOTS-1:0] keep_q;
+  pend_t [ROUND_SLOTS-1:0] pend_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q      <= '0;
+      pend_prev_q <= '0;
+    end else begin
+      keep_q      <= keep;
+      pend_prev_q <= pend_q;
+    end
+  end
+
+  for (genvar s = 0; s < ROUND_SLOTS; s++) begin : g_pend
+    assign keep[s] = !(decide && next_slot == SLOT_W'(s)) &&
+                     !(pend_q[s].valid && cleared_now[pend_q[s].owner]);
+
+    a_pend_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !keep_q[s] || (pend_q[s] == pend_prev_q[s]));
+  end
+`endif
+
   for (genvar c = 0; c < NSC; c++) begin : g_sva
     // capped spare share
     a_cap :

@@ -317,6 +317,7 @@ package osd_pkg;
     logic signed [SNR_W-1:0] snr;         // last superframe
     logic [CNT_W-1:0]        slip_count;
     osd_ctx_cnt_t            cnt;
+    logic                    lol;         // loss of lock counted, one cycle
   } osd_ctx_sts_t;
 
   // ---------------------------------------------------------------------------

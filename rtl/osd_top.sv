@@ -68,6 +68,7 @@ module osd_top
   logic                         table_take;
   osd_ctx_ctl_t [CFG.nsc-1:0]   ctl;
   osd_ctx_cnt_t [CFG.nsc-1:0]   cnt;
+  logic [CFG.nsc-1:0]           lol;
   osd_sched_t                   sched;
   osd_cmd_t [CFG.nsc-1:0]       cmd;
   osd_upd_rpt_t [CFG.nsc-1:0]   rpt;
@@ -158,6 +159,7 @@ module osd_top
     assign sts[lane].snr        = evt[lane].snr;
     assign sts[lane].slip_count = slip_count;
     assign sts[lane].cnt        = cnt[lane];
+    assign sts[lane].lol        = lol[lane];
   end
 
   // ---------------------------------------------------------------------------
@@ -236,6 +238,7 @@ module osd_top
     .foe_req    (foe_req),
     .sing_check (sing_check),
     .cnt        (cnt),
+    .lol        (lol),
     .foe_word   (foe_word)
   );
 

@@ -338,7 +338,9 @@ a clear and by reset.
 The modules carry the concurrent assertions below. The scheduler properties
 are written as single-expression properties and are compiled when
 ``SYNTHESIS`` is not defined or ``FORMAL`` is defined, so that a formal build
-can prove them. The property that uses ``|=>`` is left out of formal builds.
+can prove them. The properties that use ``|=>`` and the pending-entry check
+are left out of formal builds. Every simulation runs them with
+``--assert``.
 
 .. list-table:: Assertions
    :header-rows: 1
@@ -363,5 +365,13 @@ can prove them. The property that uses ``|=>`` is left out of formal builds.
        service property inductive
    * - isolation
      - a context's state enters OFF only in a cycle of its own clear, a clear
-       follows only its own request, and a clear marks only its own pending
-       entries
+       follows only its own request, a clear marks only its own pending
+       entries, and a pending entry changes only at the decision for its
+       slot or at its owner's clear
+   * - pending entry
+     - the entry written at a decision holds that decision (owner, valid,
+       reserved), which ties a served reserved slot to its table entry
+   * - loss of lock
+     - ``lol[c]`` is followed by a step of ``lol_count`` or finds it
+       saturated, and ``lol_count`` changes only after ``lol[c]`` or at a
+       clear

@@ -337,6 +337,7 @@ class osd_ctx_fsm_model;
   longint             boff;
   int unsigned        lock_count;
   int unsigned        lol_count;
+  bit                 lol;
   int unsigned        attempts;
   int unsigned        failures;
   bit          [31:0] foe_word;
@@ -417,6 +418,7 @@ class osd_ctx_fsm_model;
 
     bit          clr_now;
     clr_now = clear;
+    lol = 0;
     visits[state]++;
     md = mode(cfg);
     creq = reset_req || (en_prev && !cfg.enable && state != LOCK_OFF);
@@ -533,19 +535,20 @@ class osd_ctx_fsm_model;
         end
       end
       LOCK_TRACK: begin
-        bit lol;
+        bit lost;
         int unsigned hn;
         int unsigned sn;
         hn = evt.hdr_miss ? hdr_run + 1 : 0;
         sn = evt.snr_low ? snr_run + 1 : 0;
-        lol = evt.buf_error || evt.wd_expired ||
-              (evt.sf_closed && (hn >= run_limit || sn >= run_limit));
+        lost = evt.buf_error || evt.wd_expired ||
+               (evt.sf_closed && (hn >= run_limit || sn >= run_limit));
         if (evt.sf_closed) begin
           hdr_run = hn % 16;
           snr_run = sn % 16;
         end
-        if (lol) begin
+        if (lost) begin
           lol_count = sat(lol_count + 1, 65535);
+          lol = 1;
           go_cma = 1;
         end
       end
@@ -632,6 +635,7 @@ module tb_osd_ctx_fsm_bench
   logic          [NSC-1:0]            foe_req;
   logic          [NSC-1:0]            sing_check;
   osd_ctx_cnt_t  [NSC-1:0]            cnt;
+  logic          [NSC-1:0]            lol;
   logic          [NSC-1:0][NCO_W-1:0] foe_word;
 
   osd_ctx #(
@@ -657,6 +661,7 @@ module tb_osd_ctx_fsm_bench
       .foe_req    (foe_req),
       .sing_check (sing_check),
       .cnt        (cnt),
+      .lol        (lol),
       .foe_word   (foe_word)
   );
 
@@ -670,6 +675,8 @@ module tb_osd_ctx_fsm_bench
   int foe_ctx;
   int n_track;
   int n_lol;
+  int n_lol_sat;
+  int presets;
   int n_fail;
   int n_clear;
   int n_edge;
@@ -696,7 +703,7 @@ module tb_osd_ctx_fsm_bench
     sing_flag                                 = '0;
     foe_wait                                  = 0;
     foe_ctx                                   = 0;
-    {n_track, n_lol, n_fail, n_clear, n_edge} = '0;
+    {n_track, n_lol, n_lol_sat, n_fail, n_clear, n_edge} = '0;
     for (int c = 0; c < NSC; c++) begin
       model[c]     = new(c);
       sing_wait[c] = 0;
@@ -714,6 +721,7 @@ module tb_osd_ctx_fsm_bench
       ctx_cfg[c].dd_updates  = 12'd20;
       ctx_cfg[c].miss_limit  = 4'(c);
     end
+    presets = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     cyc   = 0;
@@ -817,8 +825,30 @@ module tb_osd_ctx_fsm_bench
         if (ctl[c].clear) n_clear++;
         model[c].step(glb_cfg, ctx_cfg[c], reset_req[c], (cyc % ROUND) == 0, evt[c], rpt[c],
                       foe_rsp, sync[c], hdr_sf_miss[c], sing_done[c], sing_flag[c]);
+
+        // loss-of-lock event, decided by this cycle's inputs
+        if (lol[c] !== model[c].lol) begin
+          errors++;
+          if (errors < 10)
+            $display("lol mismatch ctx %0d t=%0d: dut %b model %b", c, t, lol[c], model[c].lol);
+        end
+        if (model[c].lol) begin
+          n_lol++;
+          if (model[c].lol_count == 65535) n_lol_sat++;
+        end
       end
       cyc++;
+
+      // Counter of context 0 held saturated in the second half, so its losses
+      // of lock meet a saturated count and must still pulse lol. The copy
+      // kept by the counter assertion is set as well, because the jump has
+      // no event.
+      if (t >= CYCLES / 2 && model[0].lol_count != 65535 && !model[0].lol && !model[0].clear) begin
+        u_dut.g_fsm[0].u_fsm.q.cnt.lol_count = 16'hFFFF;
+        u_dut.g_fsm[0].u_fsm.lol_count_q     = 16'hFFFF;
+        model[0].lol_count                   = 65535;
+        presets++;
+      end
     end
 
     for (int c = 0; c < NSC; c++) begin
@@ -834,7 +864,13 @@ module tb_osd_ctx_fsm_bench
         end
       end
     end
-    $display("fsm bench: clears %0d edge responses %0d errors %0d", n_clear, n_edge, errors);
+    $display(
+        "fsm bench: clears %0d edge responses %0d losses of lock %0d, %0d saturated (%0d presets), errors %0d",
+        n_clear, n_edge, n_lol, n_lol_sat, presets, errors);
+    if (n_lol_sat < 2) begin
+      errors++;
+      $display("fsm bench: fewer than two losses of lock with a saturated counter");
+    end
     done = 1'b1;
   end
 
