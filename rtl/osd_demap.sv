@@ -63,7 +63,7 @@ module osd_demap
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic        mod16;
-    logic [7:0]  llr_scale;
+    logic [7:0]  llr_scale;   // scale of the copied modulation
     logic [15:0] snr_thresh;
     logic [7:0]  hdr_thresh;
   } dm_cfg_t;
@@ -109,7 +109,7 @@ module osd_demap
     cfg_use = cfg_q;
     if (take) begin
       cfg_use.mod16      = ctx_cfg.mod16;
-      cfg_use.llr_scale  = ctx_cfg.llr_scale;
+      cfg_use.llr_scale  = ctx_cfg.mod16 ? ctx_cfg.llr_scale_16qam : ctx_cfg.llr_scale_qpsk;
       cfg_use.snr_thresh = ctx_cfg.snr_thresh;
       cfg_use.hdr_thresh = ctx_cfg.hdr_thresh;
     end

@@ -61,6 +61,7 @@ package osd_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned SF_SYMBOLS    = 8192;
   localparam int unsigned HDR_SYMBOLS   = 64;
+  localparam int unsigned HDR_COUNT_W   = 7;   // header matches of one polarization, 0 to 64
   localparam int unsigned PILOT_SPACING = 32;
   localparam int unsigned NUM_PILOTS    = (SF_SYMBOLS - HDR_SYMBOLS) / PILOT_SPACING;
   localparam int unsigned BEAT_IDX_W    = 12;  // beats per superframe up to 4096
@@ -164,7 +165,8 @@ package osd_pkg;
     logic [5:0]  cpr_window;       // phase window W in symbols, 1 to 32
     logic [4:0]  trk_step;         // polarization tracker step 2^-k
     logic [4:0]  ft_gain;          // frequency tracking gain 2^-k
-    logic [7:0]  llr_scale;        // LLR scale, Q3.5
+    logic [7:0]  llr_scale_qpsk;   // LLR scale for QPSK beats, Q3.5
+    logic [7:0]  llr_scale_16qam;  // LLR scale for 16QAM beats, Q3.5
     logic [15:0] snr_thresh;       // dB, Q8.8 signed
     logic [7:0]  hdr_thresh;       // header matches per superframe, of 128
     logic [3:0]  miss_limit;       // consecutive misses for loss of lock
@@ -173,6 +175,7 @@ package osd_pkg;
     logic [11:0] rde_updates;      // RDE updates in SYNC (16QAM)
     logic [11:0] dd_updates;       // DD updates before TRACK
     logic [3:0]  slip_pilots;      // agreeing pilots for a slip correction
+    logic [HDR_COUNT_W-1:0] sync_thresh;  // header symbols to match, of 64
   } osd_ctx_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -46,7 +46,7 @@ module osd_regs
   // ---------------------------------------------------------------------------
   localparam int unsigned NSC = CFG.nsc;
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned SH_N = 11;
+  localparam int unsigned SH_N = 12;
   localparam int unsigned GLB_N = 14;
   localparam int unsigned INT_N = 6;
 
@@ -68,13 +68,15 @@ module osd_regs
   localparam logic [5:0] CPR_WINDOW_RESET = 6'd32;
   localparam logic [3:0] SLIP_PILOTS_RESET = 4'd3;
   localparam logic [3:0] MISS_LIMIT_RESET = 4'd4;
-  localparam logic [7:0] LLR_SCALE_RESET = 8'd32;
+  localparam logic [7:0] LLR_SCALE_QPSK_RESET = 8'd32;
+  localparam logic [7:0] LLR_SCALE_16QAM_RESET = 8'd128;
   localparam logic [7:0] HDR_THRESH_RESET = 8'd96;
   localparam logic [15:0] SNR_THRESH_RESET = 16'h0A00;
   localparam logic [15:0] CMA_THRESH_RESET = 16'h3600;
   localparam logic [11:0] CMA_UPDATES_RESET = 12'd800;
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
   localparam logic [11:0] DD_UPDATES_RESET = 12'd200;
+  localparam logic [6:0] SYNC_THRESH_RESET = 7'd48;
 
   // Global controls
   localparam logic [4:0] CAP_RESET = 5'd8;
@@ -101,6 +103,7 @@ module osd_regs
   localparam int unsigned CTX_CMA_THRESH = 8;
   localparam int unsigned CTX_CMA_UPDATES = 9;
   localparam int unsigned CTX_SYNC_UPDATES = 10;
+  localparam int unsigned CTX_SYNC_THRESH = 11;
   localparam int unsigned CTX_STATE = 16;
   localparam int unsigned CTX_NCO_WORD = 17;
   localparam int unsigned CTX_FOE_WORD = 18;
@@ -128,11 +131,12 @@ module osd_regs
   localparam int unsigned GLB_IRQ_STATUS = 16;
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_MASK = '{
+      CTX_SYNC_THRESH: 32'h0000_007F,
       CTX_SYNC_UPDATES: 32'h0FFF_0FFF,
       CTX_CMA_UPDATES: 32'h0000_0FFF,
       CTX_CMA_THRESH: 32'h0000_FFFF,
       CTX_SNR_THRESH: 32'h0000_FFFF,
-      CTX_LLR: 32'h0000_FFFF,
+      CTX_LLR: 32'h00FF_FFFF,
       CTX_CPR: 32'h000F_0F3F,
       CTX_LOOP_GAINS: 32'h001F_1F1F,
       CTX_TR_GAINS: 32'h1F1F_1F1F,
@@ -142,11 +146,12 @@ module osd_regs
   };
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_RESET = '{
+      CTX_SYNC_THRESH: {25'h0, SYNC_THRESH_RESET},
       CTX_SYNC_UPDATES: {4'h0, DD_UPDATES_RESET, 4'h0, RDE_UPDATES_RESET},
       CTX_CMA_UPDATES: {20'h0, CMA_UPDATES_RESET},
       CTX_CMA_THRESH: {16'h0, CMA_THRESH_RESET},
       CTX_SNR_THRESH: {16'h0, SNR_THRESH_RESET},
-      CTX_LLR: {16'h0, HDR_THRESH_RESET, LLR_SCALE_RESET},
+      CTX_LLR: {8'h0, LLR_SCALE_16QAM_RESET, HDR_THRESH_RESET, LLR_SCALE_QPSK_RESET},
       CTX_CPR: {12'h0, MISS_LIMIT_RESET, 4'h0, SLIP_PILOTS_RESET, 2'h0, CPR_WINDOW_RESET},
       CTX_LOOP_GAINS: {11'h0, FT_GAIN_RESET, 3'h0, TRK_STEP_RESET, 3'h0, CENT_GAIN_RESET},
       CTX_TR_GAINS: {
@@ -288,7 +293,7 @@ module osd_regs
         case (int'(word))
           CTX_APPLY: rd_data = {31'h0, apply_q[c]};
           CTX_CTRL, CTX_STEPS, CTX_TR_GAINS, CTX_LOOP_GAINS, CTX_CPR, CTX_LLR, CTX_SNR_THRESH,
-          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES: begin
+          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH: begin
             rd_data = ctx_shadow[c][word[3:0]];
             refused = apply_q[c];
           end
@@ -443,27 +448,32 @@ module osd_regs
       ctx_cfg[c].cpr_window  = ctx_active[c][CTX_CPR][5:0];
       ctx_cfg[c].slip_pilots = ctx_active[c][CTX_CPR][11:8];
       ctx_cfg[c].miss_limit  = ctx_active[c][CTX_CPR][19:16];
-      ctx_cfg[c].llr_scale   = ctx_active[c][CTX_LLR][7:0];
       ctx_cfg[c].hdr_thresh  = ctx_active[c][CTX_LLR][15:8];
       ctx_cfg[c].snr_thresh  = ctx_active[c][CTX_SNR_THRESH][15:0];
       ctx_cfg[c].cma_thresh  = ctx_active[c][CTX_CMA_THRESH][15:0];
       ctx_cfg[c].cma_updates = ctx_active[c][CTX_CMA_UPDATES][11:0];
       ctx_cfg[c].rde_updates = ctx_active[c][CTX_SYNC_UPDATES][11:0];
       ctx_cfg[c].dd_updates  = ctx_active[c][CTX_SYNC_UPDATES][27:16];
+      ctx_cfg[c].sync_thresh = ctx_active[c][CTX_SYNC_THRESH][6:0];
+
+      // LLR scales per modulation
+      begin
+        ctx_cfg[c].llr_scale_qpsk  = ctx_active[c][CTX_LLR][7:0];
+        ctx_cfg[c].llr_scale_16qam = ctx_active[c][CTX_LLR][23:16];
+      end
     end
 
     // -------------------------------------------------------------------------
     // Interrupt causes
     // -------------------------------------------------------------------------
     osd_lock_e             prev_state;
-    logic      [CNT_W-1:0] prev_lol;
     logic                  prev_buf_error;
     logic                  prev_wd_expired;
     logic      [INT_N-1:0] cause;
     logic      [INT_N-1:0] w1c;
 
     assign cause[0] = (sts[c].state == LOCK_TRACK) & (prev_state != LOCK_TRACK);
-    assign cause[1] = ({1'b0, sts[c].cnt.lol_count} == {1'b0, prev_lol} + (CNT_W + 1)'(1));
+    assign cause[1] = sts[c].lol;
     assign cause[2] = (sts[c].state == LOCK_BACKOFF) & (prev_state != LOCK_BACKOFF);
     assign cause[3] = evt[c].buf_error & ~prev_buf_error;
     assign cause[4] = evt[c].wd_expired & ~prev_wd_expired;
@@ -475,14 +485,12 @@ module osd_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         prev_state      <= LOCK_OFF;
-        prev_lol        <= '0;
         prev_buf_error  <= 1'b0;
         prev_wd_expired <= 1'b0;
         int_status[c]   <= '0;
         int_enable[c]   <= '0;
       end else begin
         prev_state      <= sts[c].state;
-        prev_lol        <= sts[c].cnt.lol_count;
         prev_buf_error  <= evt[c].buf_error;
         prev_wd_expired <= evt[c].wd_expired;
         int_status[c]   <= (int_status[c] & ~w1c) | cause;

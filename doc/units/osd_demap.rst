@@ -76,8 +76,8 @@ The ports are listed below.
 3 Control set
 =============
 
-The unit holds one copy of ``mod16``, ``llr_scale_qpsk``,
-``llr_scale_16qam``, ``snr_thresh`` and ``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
+The unit holds one copy of ``mod16``, the LLR scale of that modulation
+(section 4.2), ``snr_thresh`` and ``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
 ``tag.sof`` set, when its ``tag.cfg_epoch`` differs from that of the previous
 valid beat, or when it is the first valid beat after reset or a clear. That beat and every later beat
 use the copy, and each beat carries its fields through the pipeline.
@@ -116,8 +116,9 @@ metrics, in the units of ``x``, are the max-log LLRs divided by ``4D``.
 
 The scale ``s`` is the unsigned ``llr_scale_16qam`` (Q3.5) for a beat whose
 ``mod16`` is set and ``llr_scale_qpsk`` (Q3.5) otherwise, so the bit that
-selects the metrics of section 4.1 also selects the scale. Both scales come
-from the beat's copy of the control set. With ``v = m·s`` the LLR is
+selects the metrics of section 4.1 also selects the scale. The scale is
+chosen when the control set is taken, from the ``ctx_cfg`` values of that
+beat. With ``v = m·s`` the LLR is
 
 ``L = clip((v + 2048 - [v < 0]) >>> 12, -31, +31)``
 

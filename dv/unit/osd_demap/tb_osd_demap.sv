@@ -169,34 +169,35 @@ module tb_osd_demap_bench #(
     int              wthr;
   } acc_t;
 
-  beat_t         arr          [MAXC];
-  acc_t          acc_hist     [MAXC];
-  bit            exp_llr_v    [MAXC];
-  osd_llr_axis_t exp_llr      [MAXC];
-  bit            exp_end      [MAXC];
-  bit            exp_end_cut  [MAXC];
-  bit            exp_end_hmiss[MAXC];
-  bit            exp_end_slow [MAXC];
-  int            exp_end_snr  [MAXC];
-  acc_t          exp_end_acc  [MAXC];
-  bit            exp_win_done [MAXC];
-  bit            exp_win_pass [MAXC];
-  bit            exp_sts_v    [MAXC];
-  bit            exp_open     [MAXC];
-  osd_status_t   exp_sts      [MAXC];
+  beat_t         arr           [MAXC];
+  acc_t          acc_hist      [MAXC];
+  bit            exp_llr_v     [MAXC];
+  osd_llr_axis_t exp_llr       [MAXC];
+  bit            exp_end       [MAXC];
+  bit            exp_end_cut   [MAXC];
+  bit            exp_end_hmiss [MAXC];
+  bit            exp_end_slow  [MAXC];
+  int            exp_end_snr   [MAXC];
+  acc_t          exp_end_acc   [MAXC];
+  bit            exp_win_done  [MAXC];
+  bit            exp_win_pass  [MAXC];
+  bit            exp_sts_v     [MAXC];
+  bit            exp_open      [MAXC];
+  osd_status_t   exp_sts       [MAXC];
 
   // stage 0 state
   bit            m_cfg_valid;
   bit            m_epoch;
   bit            m_mod16;
-  int            m_scale;
+  int            m_scale_qpsk;
+  int            m_scale_16qam;
   int            m_snr_thr;
   int            m_hdr_thr;
   bit            m_win_open;
   bit            m_win_fresh;
   int            m_win_count;
   int            m_slip_count;
-  int            m_slip_vis   [MAXC];
+  int            m_slip_vis    [MAXC];
 
   // stage 8 state
   bit            m_open;
@@ -214,6 +215,8 @@ module tb_osd_demap_bench #(
   int            n_cut;
   int            n_win;
   int            n_sat;
+  int            n_beats_qpsk;
+  int            n_beats_16qam;
 
   // ---------------------------------------------------------------------------
   // Model step for cycle k, inputs of cycle k
@@ -269,12 +272,13 @@ module tb_osd_demap_bench #(
     b.valid = cpr_beat.valid && !clr;
     if (b.valid) begin
       if (!m_cfg_valid || cpr_beat.tag.sof || cpr_beat.tag.cfg_epoch != m_epoch) begin
-        m_cfg_valid = 1;
-        m_epoch     = cpr_beat.tag.cfg_epoch;
-        m_mod16     = ctx_cfg.mod16;
-        m_scale     = ctx_cfg.llr_scale;
-        m_snr_thr   = int'($signed(ctx_cfg.snr_thresh));
-        m_hdr_thr   = ctx_cfg.hdr_thresh;
+        m_cfg_valid   = 1;
+        m_epoch       = cpr_beat.tag.cfg_epoch;
+        m_mod16       = ctx_cfg.mod16;
+        m_scale_qpsk  = ctx_cfg.llr_scale_qpsk;
+        m_scale_16qam = ctx_cfg.llr_scale_16qam;
+        m_snr_thr     = int'($signed(ctx_cfg.snr_thresh));
+        m_hdr_thr     = ctx_cfg.hdr_thresh;
       end
       b.sof     = cpr_beat.tag.sof;
       b.last    = cpr_beat.tag.beat_idx == BEATS - 1;
@@ -300,7 +304,8 @@ module tb_osd_demap_bench #(
             int x;
             x = (l % 2 == 0) ? xi : xq;
             b.data[j][q][l] =
-                6'(osd_demap_ref::llr_value(osd_demap_ref::llr_metric(x, m_mod16, l), m_scale, s));
+                6'(osd_demap_ref::llr_value(osd_demap_ref::llr_metric(x, m_mod16, l),
+                                            m_mod16 ? m_scale_16qam : m_scale_qpsk, s));
             if (s && b.payload[j]) b.sat = 1;
           end
           if (b.payload[j]) begin
@@ -450,6 +455,8 @@ module tb_osd_demap_bench #(
         o.tuser.sof = c7.sof;
         o.tuser.payload = c7.payload;
         n_beats_sent++;
+        if (c7.mod16) n_beats_16qam++;
+        else n_beats_qpsk++;
       end
       exp_llr_v[k+1] = 1;
       exp_llr[k+1]   = o;
@@ -621,9 +628,9 @@ module tb_osd_demap_bench #(
     done = 1'b0;
     errors = 0;
     n_off = 0;
-    {n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat} = '0;
+    {n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_beats_qpsk, n_beats_16qam} = '0;
     {m_cfg_valid, m_epoch, m_win_open, m_win_fresh, m_open, m_open_mod16, m_wd_prev, m_flag_buf, m_flag_wd} = '0;
-    {m_mod16, m_scale, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
+    {m_mod16, m_scale_qpsk, m_scale_16qam, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
     m_acc = '{default: 0};
     rst_n = 1'b0;
     ctx_cfg = '0;
@@ -638,7 +645,8 @@ module tb_osd_demap_bench #(
     sf_framed = 1'b1;
     epoch = 1'b0;
     ctx_cfg.mod16 = 1'b1;
-    ctx_cfg.llr_scale = 8'd40;
+    ctx_cfg.llr_scale_qpsk = 8'd40;
+    ctx_cfg.llr_scale_16qam = 8'd128;
     ctx_cfg.snr_thresh = 16'(14 * 256);
     ctx_cfg.hdr_thresh = 8'd100;
     repeat (3) @(negedge clk);
@@ -654,14 +662,16 @@ module tb_osd_demap_bench #(
       if (sf_closed && ctl.state == LOCK_OFF) n_off++;
       buf_error = ($urandom_range(0, 4999) == 0);
       if (beat_idx == 0 && $urandom_range(0, 1) == 0) begin
-        epoch              = !epoch;
-        ctx_cfg.mod16      = $urandom_range(0, 1);
-        ctx_cfg.llr_scale  = 8'($urandom_range(8, 255));
-        ctx_cfg.snr_thresh = 16'($urandom_range(8 * 256, 24 * 256));
-        ctx_cfg.hdr_thresh = 8'($urandom_range(90, 128));
+        epoch                   = !epoch;
+        ctx_cfg.mod16           = $urandom_range(0, 1);
+        ctx_cfg.llr_scale_qpsk  = 8'($urandom_range(8, 255));
+        ctx_cfg.llr_scale_16qam = 8'($urandom_range(8, 255));
+        ctx_cfg.snr_thresh      = 16'($urandom_range(8 * 256, 24 * 256));
+        ctx_cfg.hdr_thresh      = 8'($urandom_range(90, 128));
       end else if ($urandom_range(0, 199) == 0) begin
         // a change without an epoch toggle waits for the next sof beat
-        ctx_cfg.llr_scale = 8'($urandom_range(8, 255));
+        ctx_cfg.llr_scale_qpsk  = 8'($urandom_range(8, 255));
+        ctx_cfg.llr_scale_16qam = 8'($urandom_range(8, 255));
       end
       drive_beat($urandom_range(0, 99) < 95, $urandom_range(10, 110));
       #1;
@@ -705,6 +715,22 @@ module tb_osd_demap_bench #(
       wd_expired = 1'b0;
     end
 
+    // Reset scales, the modulation toggled at every superframe: each beat
+    // must take the scale of its own modulation
+    ctx_cfg.llr_scale_qpsk  = 8'd32;
+    ctx_cfg.llr_scale_16qam = 8'd128;
+    for (int t = 0; t < 4 * BEATS + 200; t++) begin
+      @(negedge clk);
+      ctl.clear = 1'b0;
+      if (beat_idx == 0) begin
+        epoch         = !epoch;
+        ctx_cfg.mod16 = !ctx_cfg.mod16;
+      end
+      drive_beat(1'b1, 40);
+      #1;
+      cycle_end();
+    end
+
     // drain
     for (int t = 0; t < 3000; t++) begin
       @(negedge clk);
@@ -717,7 +743,10 @@ module tb_osd_demap_bench #(
     $display(
         "tb_osd_demap p=%0d: sent superframes %0d beats %0d status %0d cut %0d windows %0d saturated LLRs %0d off ends %0d errors %0d",
         P, n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_off, errors);
-    if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0) begin
+    $display("tb_osd_demap p=%0d: LLR beats sent QPSK %0d 16QAM %0d", P, n_beats_qpsk,
+             n_beats_16qam);
+    if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0 ||
+        n_beats_qpsk == 0 || n_beats_16qam == 0) begin
       errors++;
       $display("tb_osd_demap p=%0d: a case was never exercised", P);
     end

@@ -418,33 +418,35 @@ module tb_osd_regs;
 
   task automatic check_outputs();
     osd_ctx_cfg_t expected;
-    bit [31:0]    w [11];
+    bit [31:0]    w [12];
     repeat (2) @(negedge clk);
     for (int c = 0; c < NCTX; c++) begin
-      for (int n = 0; n < 11; n++) w[n] = model.active[model.ctx_base(c)+4*n];
-      expected             = '0;
-      expected.enable      = w[0][0];
-      expected.mod16       = w[0][1];
-      expected.step_cma    = w[2][4:0];
-      expected.step_rde    = w[2][12:8];
-      expected.step_dd     = w[2][20:16];
-      expected.tr_kp       = w[3][4:0];
-      expected.tr_ki       = w[3][12:8];
-      expected.tr_kp_acq   = w[3][20:16];
-      expected.tr_ki_acq   = w[3][28:24];
-      expected.cent_gain   = w[4][4:0];
-      expected.trk_step    = w[4][12:8];
-      expected.ft_gain     = w[4][20:16];
-      expected.cpr_window  = w[5][5:0];
-      expected.slip_pilots = w[5][11:8];
-      expected.miss_limit  = w[5][19:16];
-      expected.llr_scale   = w[6][7:0];
-      expected.hdr_thresh  = w[6][15:8];
-      expected.snr_thresh  = w[7][15:0];
-      expected.cma_thresh  = w[8][15:0];
-      expected.cma_updates = w[9][11:0];
-      expected.rde_updates = w[10][11:0];
-      expected.dd_updates  = w[10][27:16];
+      for (int n = 0; n < 12; n++) w[n] = model.active[model.ctx_base(c)+4*n];
+      expected                 = '0;
+      expected.enable          = w[0][0];
+      expected.mod16           = w[0][1];
+      expected.step_cma        = w[2][4:0];
+      expected.step_rde        = w[2][12:8];
+      expected.step_dd         = w[2][20:16];
+      expected.tr_kp           = w[3][4:0];
+      expected.tr_ki           = w[3][12:8];
+      expected.tr_kp_acq       = w[3][20:16];
+      expected.tr_ki_acq       = w[3][28:24];
+      expected.cent_gain       = w[4][4:0];
+      expected.trk_step        = w[4][12:8];
+      expected.ft_gain         = w[4][20:16];
+      expected.cpr_window      = w[5][5:0];
+      expected.slip_pilots     = w[5][11:8];
+      expected.miss_limit      = w[5][19:16];
+      expected.llr_scale_qpsk  = w[6][7:0];
+      expected.hdr_thresh      = w[6][15:8];
+      expected.llr_scale_16qam = w[6][23:16];
+      expected.snr_thresh      = w[7][15:0];
+      expected.cma_thresh      = w[8][15:0];
+      expected.cma_updates     = w[9][11:0];
+      expected.rde_updates     = w[10][11:0];
+      expected.dd_updates      = w[10][27:16];
+      expected.sync_thresh     = w[11][6:0];
       if (ctx_cfg[c] !== expected)
         fail($sformatf("ctx_cfg[%0d] %p expected %p", c, ctx_cfg[c], expected));
       if (cfg_epoch[c] !== model.epoch[c]) fail($sformatf("cfg_epoch[%0d]", c));
@@ -491,6 +493,26 @@ module tb_osd_regs;
     @(negedge clk);
     sts[c].state = osd_lock_e'(next);
     model.set_state(c, next);
+  endtask
+
+  // One-cycle loss-of-lock event, the count as osd_ctx shows it after
+  task automatic pulse_lol(int c, bit [15:0] count);
+    @(negedge clk);
+    sts[c].lol = 1'b1;
+    model.int_status[c][1] = 1'b1;
+    @(negedge clk);
+    sts[c].lol = 1'b0;
+    sts[c].cnt.lol_count = count;
+    model.value[model.ctx_base(c)+'h54] = {count, 16'h0};
+  endtask
+
+  // Read INT_STATUS of context c and check the loss-of-lock bit
+  task automatic expect_lol_bit(int c, bit expected, string what);
+    int unsigned rdata;
+    bit          err;
+    master.transfer(1'b0, model.ctx_base(c) + 'h60, 0, 4'h0, rdata, err);
+    transfers++;
+    if (err !== 1'b0 || rdata[1] !== expected) fail(what);
   endtask
 
   task automatic pulse_boundary(int c);
@@ -596,6 +618,25 @@ module tb_osd_regs;
     check_all_reads();
     check_outputs();
     $display("reset values checked, %0d registers", model.offsets.size());
+
+    // Per-modulation LLR scales and the header threshold, values of the register map
+    for (int c = 0; c < NCTX; c++) begin
+      if (ctx_cfg[c].llr_scale_qpsk !== 8'd32 || ctx_cfg[c].llr_scale_16qam !== 8'd128
+          || ctx_cfg[c].hdr_thresh !== 8'd96 || ctx_cfg[c].sync_thresh !== 7'd48) begin
+        fail($sformatf("LLR and SYNC_THRESH reset fields of context %0d", c));
+      end
+    end
+    do_write('h118, 32'hA5C3_7E11);
+    do_write('h12C, 32'hFFFF_FF2F);
+    do_write('h104, 1);
+    pulse_boundary(0);
+    check_outputs();
+    if (ctx_cfg[0].llr_scale_qpsk !== 8'h11 || ctx_cfg[0].hdr_thresh !== 8'h7E
+        || ctx_cfg[0].llr_scale_16qam !== 8'hC3 || ctx_cfg[0].sync_thresh !== 7'h2F) begin
+      fail("LLR and SYNC_THRESH fields after a copy");
+    end
+    do_read('h118);
+    do_read('h12C);
 
     // Two-context build: build registers, default table and page range
     master_two.transfer(1'b0, 'h004, 0, 4'h0, rdata, err);
@@ -739,10 +780,7 @@ module tb_osd_regs;
     set_state(2, 3'd4);
     set_state(2, 3'd4);
     set_state(2, 3'd1);
-    @(negedge clk);
-    sts[2].cnt.lol_count = 16'd1;
-    model.int_status[2][1] = 1'b1;
-    model.value['h354] = 32'h0001_0000;
+    pulse_lol(2, 16'd1);
     set_state(2, 3'd5);
     @(negedge clk);
     evt[2].buf_error = 1'b1;
@@ -758,6 +796,31 @@ module tb_osd_regs;
     check_outputs();
     do_write('h360, 32'h3F);
     for (int c = 0; c < NCTX; c++) do_write(model.ctx_base(c) + 'h64, 32'h3F);
+    check_outputs();
+
+    // Loss of lock from the event, not from the counter
+    do_write('h360, 32'h3F);
+    @(negedge clk);
+    sts[2].cnt.lol_count = 16'hFFFE;
+    model.value['h354]   = 32'hFFFE_0000;
+    repeat (2) @(negedge clk);
+    sts[2].cnt.lol_count = 16'hFFFF;
+    model.value['h354]   = 32'hFFFF_0000;
+    repeat (3) @(negedge clk);
+    do_read('h360);
+    check_outputs();
+    expect_lol_bit(2, 1'b0, "loss of lock raised by a counter step alone");
+    pulse_lol(2, 16'hFFFF);
+    do_read('h360);
+    check_outputs();
+    expect_lol_bit(2, 1'b1, "loss of lock with a saturated counter not raised");
+    do_write('h360, 32'h02);
+    expect_lol_bit(2, 1'b0, "loss-of-lock bit not cleared");
+    pulse_lol(2, 16'hFFFF);
+    do_read('h360);
+    expect_lol_bit(2, 1'b1, "second loss of lock with a saturated counter not raised");
+    check_outputs();
+    do_write('h360, 32'h3F);
     check_outputs();
 
     // Random traffic with boundaries, table takes and state changes
