@@ -13,7 +13,7 @@ module osd_acq
     input logic rst_n,
 
     input osd_glb_cfg_t               glb_cfg,
-    // Per-context configuration is not needed by any acquisition service
+    // Only the header threshold is read
     /* verilator lint_off UNUSEDSIGNAL */
     input osd_ctx_cfg_t [CFG.nsc-1:0] ctx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,13 +45,14 @@ module osd_acq
         .CFG       (CFG),
         .cpr_beat_t(cpr_beat_t)
     ) u_hdr (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .ctl     (ctl[c]),
-        .cpr_beat(cpr_beat[c]),
-        .sync    (sync[c]),
-        .shift   (hdr_shift[c]),
-        .sf_miss (hdr_sf_miss[c])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .sync_thresh(ctx_cfg[c].sync_thresh),
+        .ctl        (ctl[c]),
+        .cpr_beat   (cpr_beat[c]),
+        .sync       (sync[c]),
+        .shift      (hdr_shift[c]),
+        .sf_miss    (hdr_sf_miss[c])
     );
   end
 

@@ -11,6 +11,9 @@ module osd_acq_hdr
     input logic clk,
     input logic rst_n,
 
+    // Matches needed of 64
+    input logic [HDR_COUNT_W-1:0] sync_thresh,
+
     // Only the state, clear, cma_entry, tag and quadrants are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  osd_ctx_ctl_t ctl,
@@ -37,7 +40,6 @@ module osd_acq_hdr
   localparam int unsigned SCORE_W = COUNT_W + 1;
   localparam int unsigned MISS_W = $clog2(SF_BEATS + 1);
   localparam int unsigned FILL_W = $clog2(FILL_BEATS + 1);
-  localparam int unsigned PASS_MIN = 48;
   localparam int unsigned NUM_HYP = 2 * P;
   localparam int unsigned HYP_PAD = 1 << $clog2(NUM_HYP);
   localparam int unsigned HYP_W = $clog2(HYP_PAD);
@@ -227,7 +229,7 @@ module osd_acq_hdr
           rot_q[o][h][j]  <= '0;
           best_q[o][h][j] <= '0;
           for (int r = 0; r < 4; r++) begin
-            if (cnt_q[o][h][j][r] >= count_t'(PASS_MIN)) begin
+            if (cnt_q[o][h][j][r] >= count_t'(sync_thresh)) begin
               pass_q[o][h][j] <= 1'b1;
               rot_q[o][h][j]  <= 2'(r);
               best_q[o][h][j] <= cnt_q[o][h][j][r];

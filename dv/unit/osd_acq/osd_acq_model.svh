@@ -43,6 +43,7 @@ class acq_model;
   bit        done      [];
   int        fill      [];
   int        miss      [];
+  int        sync_thresh[];  // header matches to pass, of 64, per context
   hdr_item_t hq        []    [$];
 
   // ---------------------------------------------------------------------------
@@ -85,6 +86,8 @@ class acq_model;
     done       = new[nsc];
     fill       = new[nsc];
     miss       = new[nsc];
+    sync_thresh = new[nsc];
+    foreach (sync_thresh[c]) sync_thresh[c] = 48;
     hq         = new[nsc];
     pend       = new[nsc];
     served     = new[nsc];
@@ -123,7 +126,7 @@ class acq_model;
     rot   = 0;
     count = 0;
     for (int r = 0; r < 4; r++) begin
-      if (n[r] >= 48) begin
+      if (n[r] >= sync_thresh[c]) begin
         pass  = 1;
         rot   = r;
         count = n[r];

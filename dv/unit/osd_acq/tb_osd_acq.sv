@@ -94,6 +94,7 @@ acq_model model;
     int                    rot_x;
     int                    rot_y;
     int                    err_pct;
+    int                    err_count;  // first header symbols sent in the opposite quadrant
     logic [BEAT_IDX_W-1:0] beat_idx;
     logic [BEAT_IDX_W-1:0] beat0;
     real                   beat_prob;
@@ -132,7 +133,9 @@ acq_model model;
     rel   = pos - start;
     if (rel >= 0 && rel < 64 && $urandom_range(99) >= hs[c].err_pct) begin
       code = (pol == 0) ? osd_frame_pkg::HDR_X[rel] : osd_frame_pkg::HDR_Y[rel];
-      return rotate_code(code, (pol == 0) ? hs[c].rot_x : hs[c].rot_y);
+      return rotate_code(
+          code, ((pol == 0) ? hs[c].rot_x : hs[c].rot_y) + ((rel < hs[c].err_count) ? 2 : 0)
+      );
     end
     return 2'($urandom_range(3));
   endfunction
@@ -279,9 +282,32 @@ acq_model model;
     hs[c].rot_x     = rot_x;
     hs[c].rot_y     = rot_y;
     hs[c].err_pct   = err_pct;
+    hs[c].err_count = 0;
     hs[c].beat_idx  = BEAT_IDX_W'($urandom_range(SF_BEATS - 1));
     hs[c].beat0     = hs[c].beat_idx;
     hs[c].beat_prob = 0.977;
+  endtask
+
+  // Header threshold cases
+  typedef struct {
+    int hits;
+    int thresh;
+    bit found;
+  } thresh_case_t;
+
+  thresh_case_t thresh_cases[7] = '{
+      '{hits: 48, thresh: 47, found: 1},
+      '{hits: 48, thresh: 48, found: 1},
+      '{hits: 48, thresh: 64, found: 0},
+      '{hits: 47, thresh: 47, found: 1},
+      '{hits: 47, thresh: 48, found: 0},
+      '{hits: 64, thresh: 64, found: 1},
+      '{hits: 63, thresh: 64, found: 0}
+  };
+
+  task automatic set_sync_thresh(input int c, input int thresh);
+    ctx_cfg[c].sync_thresh = HDR_COUNT_W'(thresh);
+    model.sync_thresh[c]   = thresh;
   endtask
 
   task automatic test_header();
@@ -349,7 +375,29 @@ acq_model model;
     set_state(0, LOCK_CMA);
     set_state(OTHER, LOCK_CMA);
     run(8);
+
+    // Threshold per context: headers with exactly 64, 48 or 47 matches per
+    // polarization against thresholds of 47, 48 and 64
+    $display("[%0d] header threshold", cycle);
+    foreach (thresh_cases[i]) begin
+      int syncs;
+      set_sync_thresh(0, thresh_cases[i].thresh);
+      header_case(0, $urandom_range(1), $urandom_range(3), $urandom_range(3), 0, 0);
+      hs[0].err_count = 64 - thresh_cases[i].hits;
+      syncs = sync_seen[0];
+      set_state(0, LOCK_SYNC);
+      run(hs[0].hdr_at / P + 120);
+      if ((sync_seen[0] - syncs) != int'(thresh_cases[i].found)) begin
+        $display("ERROR: %0d matches, threshold %0d: %0d syncs, expected %0d", thresh_cases[i].hits,
+                 thresh_cases[i].thresh, sync_seen[0] - syncs, thresh_cases[i].found);
+        errors++;
+      end
+      set_state(0, LOCK_CMA);
+      run(4);
+    end
+    set_sync_thresh(0, 48);
   endtask
+
 
   task automatic foe_case(input int c, input real freq, input int mod16, input real noise);
     fs[c].freq      = freq;
@@ -511,11 +559,12 @@ acq_model model;
   // ---------------------------------------------------------------------------
   initial begin
     process::self().srandom(32'd20261);
-    model      = new(CFG);
-    cycle      = 0;
-    errors     = 0;
-    glb_cfg    = '0;
-    ctx_cfg    = '0;
+    model   = new(CFG);
+    cycle   = 0;
+    errors  = 0;
+    glb_cfg = '0;
+    ctx_cfg = '0;
+    for (int c = 0; c < NSC; c++) ctx_cfg[c].sync_thresh = 7'd48;
     ctl        = '0;
     foe_req    = '0;
     eq_beat    = '0;
@@ -533,6 +582,7 @@ acq_model model;
           rot_x: 0,
           rot_y: 0,
           err_pct: 0,
+          err_count: 0,
           beat_idx: '0,
           beat0: '0,
           beat_prob: 0.977
