@@ -29,11 +29,13 @@ failure is reported without failing the run.
      - The comparison of the two receivers on the same samples is not built.
    * - 3
      - 16QAM BER within 0.5 dB of theory at 1e-2 is not measured on the
-       RTL. At the default LLR scale of 1.0 about 5% of the 16QAM LLRs are
-       zero, which costs about 2e-2 in BER if they are counted as guesses.
+       RTL.
      - On the floating-point model the penalty is 0.47 dB, which leaves
-       almost no margin for the fixed-point loss. The default LLR scale
-       suits QPSK, and 16QAM needs a larger one programmed by software.
+       almost no margin for the fixed-point loss. 16QAM now has its own LLR
+       scale with a reset value of 4.0, chosen from the demapper arithmetic
+       (osd_demap unit document, section 4.2), so far fewer of its LLRs are
+       zero than at the former shared scale of 1.0. The effect on BER is
+       not measured.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).
@@ -68,13 +70,17 @@ failure is reported without failing the run.
      - Each window waits about 34 cycles for its reference. A RAM behind a
        wrapper would be smaller.
    * - 11
-     - The header search threshold is a constant (48 of 64), not a
-       register.
-     -
+     - Resolved. The header search threshold was a constant (48 of 64).
+     - It is now the context register ``SYNC_THRESH`` with a reset value of
+       48, and ``make unit-osd_acq`` checks thresholds of 47, 48 and 64
+       against headers with 47, 48, 63 and 64 matches.
    * - 12
-     - The loss-of-lock interrupt is raised from the counter, so no more are
-       raised once it saturates.
-     -
+     - Resolved. The loss-of-lock interrupt was raised from the counter, so
+       none was raised once it saturated.
+     - It is now raised from the one-cycle event ``sts[c].lol``.
+       ``make unit-osd_regs`` checks it with a saturated counter, and
+       ``make unit-osd_ctx`` checks the event against its model with the
+       counter preset near saturation.
    * - 13
      - The corner case of one subcarrier changing modulation while a
        second resets and two track is not built.
