@@ -33,7 +33,7 @@ failure is reported without failing the run.
      - On the floating-point model the penalty is 0.47 dB, which leaves
        almost no margin for the fixed-point loss. 16QAM now has its own LLR
        scale with a reset value of 4.0, chosen from the demapper arithmetic
-       (osd_demap unit document, section 4.2), so far fewer of its LLRs are
+       (``osd_demap`` LLRs, SNR and stream framing, section 4.2), so far fewer of its LLRs are
        zero than at the former shared scale of 1.0. The effect on BER is
        not measured.
    * - 4
@@ -79,8 +79,8 @@ failure is reported without failing the run.
        none was raised once it saturated.
      - It is now raised from the one-cycle event ``sts[c].lol``.
        ``make unit-osd_regs`` checks it with a saturated counter, and
-       ``make unit-osd_ctx`` checks the event against its model with the
-       counter preset near saturation.
+       ``make unit-osd_ctx`` checks the event against its model, with the
+       counter of one context held saturated for half of the run.
    * - 13
      - The corner case of one subcarrier changing modulation while a
        second resets and two track is not built.

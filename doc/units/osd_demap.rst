@@ -77,10 +77,11 @@ The ports are listed below.
 =============
 
 The unit holds one copy of ``mod16``, the LLR scale of that modulation
-(section 4.2), ``snr_thresh`` and ``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
-``tag.sof`` set, when its ``tag.cfg_epoch`` differs from that of the previous
-valid beat, or when it is the first valid beat after reset or a clear. That beat and every later beat
-use the copy, and each beat carries its fields through the pipeline.
+(section 4.2), ``snr_thresh`` and ``hdr_thresh``. A valid beat takes
+``ctx_cfg`` into the copy when it has ``tag.sof`` set, when its
+``tag.cfg_epoch`` differs from that of the previous valid beat, or when it
+is the first valid beat after reset or a clear. That beat and every later
+beat use the copy, and each beat carries its fields through the pipeline.
 
 4 LLRs
 ======
@@ -129,11 +130,11 @@ the nearest integer with ties away from zero. A scale of 32 gives an LLR of
 with the beat's modulation, and placed at bit ``48j + 24q + 6b``.
 
 The reset values are 32 (1.0) for QPSK and 128 (4.0) for 16QAM. On its
-point (``|x| = 384``) a QPSK symbol gives an LLR of 9 at 1.0. The 16QAM
-metrics on the points are 128 for the inner points and for ``i0`` and
-``q0``, and 512 for ``i1`` and ``q1`` of the outer points, which give LLRs
-of only 1 and 4 at 1.0. Over 14 to 20 dB of Es/N0 the noise per dimension has a
-standard deviation of 57 to 29 (0.45 D to 0.22 D). At 1.0 an LLR is zero
+point (``|x| = 384``) a QPSK symbol gives an LLR of 9 at 1.0. On the 16QAM
+points the metrics have a magnitude of 128, except ``i1`` and ``q1`` of the
+outer points with 512, which give LLRs of only 1 and 4 at 1.0. Over 14 to
+20 dB of Es/N0 the noise per dimension has a standard deviation of 57 to 29
+(0.45 D to 0.22 D). At 1.0 an LLR is zero
 when ``|m| <= 63``, so a noise of half of D toward a decision boundary,
 1.1 standard deviations at 14 dB, already zeroes it. At 4.0 the points give
 LLRs of 4 and 16, an LLR is zero only for ``|m| <= 15``, and the largest
