@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_ram_1r1w.sv : one-read one-write RAM, behavioral model
+// osd_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
 module osd_ram_1r1w
@@ -7,10 +7,10 @@ module osd_ram_1r1w
 #(
     // CFG is kept for the common parameter list and sizes nothing here
     /* verilator lint_off UNUSEDPARAM */
-    parameter osd_cfg_t    CFG   = OSD_CFG_DEFAULT,
+    parameter osd_cfg_t    CFG    = OSD_CFG_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 32,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned DEPTH  = 32,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -24,16 +24,98 @@ module osd_ram_1r1w
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // Read data one cycle after rd_en. A read of the address written in the
-  // same cycle returns the old word.
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  // Read data one cycle after rd_en. A read must not meet a write of the
+  // same address, because the register-file macros leave that word undefined.
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem_q[wr_addr] <= wr_data;
+  // The layout flow takes a RAM over 4,096 bits only as a macro
+`ifdef OSD_RAM_MACRO
+  localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Register-file macros side by side
+  // ---------------------------------------------------------------------------
+  if (USE_MACRO) begin : g_macro
+`ifdef OSD_RAM_MACRO
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
+    localparam int unsigned MACRO_W = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned SLICES = (WIDTH + MACRO_W - 1) / MACRO_W;
+
+    if (DEPTH > 128) begin : g_a_depth
+      $fatal(1, "osd_ram_1r1w: depth %0d above the deepest register file (128)", DEPTH);
     end
-    if (rd_en) begin
-      rd_data <= mem_q[rd_addr];
+
+    logic [SLICES*MACRO_W-1:0] wr_wide;
+    logic [SLICES*MACRO_W-1:0] rd_wide;
+    logic [  MACRO_ADDR_W-1:0] wr_addr_m;
+    logic [  MACRO_ADDR_W-1:0] rd_addr_m;
+
+    assign wr_wide   = (SLICES * MACRO_W)'(wr_data);
+    assign wr_addr_m = MACRO_ADDR_W'(wr_addr);
+    assign rd_addr_m = MACRO_ADDR_W'(rd_addr);
+    assign rd_data   = rd_wide[WIDTH-1:0];
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      if (MACRO_DEPTH == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr_m),
+            .rdata_out(rd_wide[s*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr_m),
+            .wdata_in (wr_wide[s*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end else if (MACRO_DEPTH == 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr_m),
+            .rdata_out(rd_wide[s*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr_m),
+            .wdata_in (wr_wide[s*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end else begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr_m),
+            .rdata_out(rd_wide[s*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr_m),
+            .wdata_in (wr_wide[s*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end
+    end
+`endif
+  end else begin : g_model
+    // -------------------------------------------------------------------------
+    // Behavioral model, also the flop array of small RAMs
+    // -------------------------------------------------------------------------
+`ifdef FORMAL
+    // Plain flops in the proofs, where harnesses compare stored words
+    logic [DEPTH-1:0][WIDTH-1:0] mem_q;
+`else
+    logic [WIDTH-1:0] mem_q[DEPTH];
+`endif
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem_q[wr_addr] <= wr_data;
+      end
+      if (rd_en) begin
+        rd_data <= mem_q[rd_addr];
+      end
     end
   end
 
@@ -52,6 +134,12 @@ module osd_ram_1r1w
   endproperty
   a_rd_addr_range :
   assert property (p_rd_addr_range);
+
+  property p_no_read_during_write;
+    @(posedge clk) (rd_en && wr_en) |-> (rd_addr != wr_addr);
+  endproperty
+  a_no_read_during_write :
+  assert property (p_no_read_during_write);
 `endif
 
 endmodule
