@@ -162,7 +162,8 @@ module osd_upd
   logic                                        read_active;
   logic     [      CTX_W-1:0]                  read_ctx;
   logic     [   CNT_W_SL-1:0]                  read_count;
-  win_arr_t                                    issue_win;
+  logic                                        issue_valid;
+  win_arr_t                                    read_win;
   ref_arr_t                                    issue_ref;
 
   osd_upd_cap #(
@@ -179,6 +180,7 @@ module osd_upd
       .dd_ref     (ref_all),
       .clear      (clear_all),
       .serve_bank (serve_bank),
+      .read_en    (issue_valid),
       .read_bank  (slot_bank),
       .read_idx   (issue_idx),
       .read_active(read_active),
@@ -186,7 +188,7 @@ module osd_upd
       .read_count (read_count),
       .read_paired(issue_paired),
       .read_epoch (issue_epoch),
-      .read_win   (issue_win),
+      .read_win   (read_win),
       .read_ref   (issue_ref)
   );
 
@@ -206,7 +208,6 @@ module osd_upd
   logic      [ MAX_NSC-1:0] rot_busy;
   logic      [ MAX_NSC-1:0] flush;
   logic                     exec_any;
-  logic                     issue_valid;
   osd_mode_e                issue_mode;
   logic      [         4:0] issue_step;
 
@@ -275,7 +276,7 @@ module osd_upd
       .issue_mod16(cfg_all[slot_ctx].mod16),
       .issue_step (issue_step),
       .issue_taps (mtap[slot_ctx]),
-      .issue_win  (issue_win),
+      .read_win   (read_win),
       .issue_ref  (issue_ref),
       .flush      (flush[NSC-1:0]),
       .land_valid (land_valid),

@@ -25,8 +25,9 @@ module osd_upd_cap
     input dd_ref_t [MAX_NSC-1:0] dd_ref,
     input logic    [MAX_NSC-1:0] clear,
 
-    // Read port of the slot being served
+    // Read port of the slot being served, window one cycle after read_en
     output logic [$clog2(CFG.lead + 1)-1:0] serve_bank,
+    input logic read_en,
     input logic [$clog2(CFG.lead + 1)-1:0] read_bank,
     input logic [((CFG.slot_cycles > 1) ? $clog2(CFG.slot_cycles) : 1)-1:0] read_idx,
     output logic read_active,
@@ -48,14 +49,16 @@ module osd_upd_cap
   localparam int unsigned BUF_N = 1 << IDX_W;
   localparam int unsigned CNT_W_SL = $clog2(SC + 1);
   localparam int unsigned BEATS_SF = SF_SYMBOLS / CFG.p;
+  localparam int unsigned WIN_W = $bits(osd_smp_t) * 2 * 2 * CFG.ntaps;
+  localparam int unsigned RAM_ADDR_W = BANK_W + IDX_W;
 
+  // Entry tags and reference, the window is in the RAM
   typedef struct packed {
-    osd_smp_t [1:0][1:0][CFG.ntaps-1:0] win;
-    osd_sym_t [1:0][1:0]                rref;
-    logic [BEAT_IDX_W-1:0]              beat;
-    logic [NCO_EPOCH_W-1:0]             epoch;
-    logic                               framed;
-    logic                               paired;
+    osd_sym_t [1:0][1:0]    rref;
+    logic [BEAT_IDX_W-1:0]  beat;
+    logic [NCO_EPOCH_W-1:0] epoch;
+    logic                   framed;
+    logic                   paired;
   } entry_t;
 
   // ---------------------------------------------------------------------------
@@ -145,7 +148,6 @@ module osd_upd_cap
     for (int unsigned b = 0; b < NBANK; b++) begin
       for (int unsigned i = 0; i < BUF_N; i++) begin
         if (cap_we && (cap_bank == BANK_W'(b)) && (cap_count == CNT_W_SL'(i))) begin
-          buf_q[b][i].win    <= win[cap_ctx].win;
           buf_q[b][i].beat   <= win[cap_ctx].tag.beat_idx;
           buf_q[b][i].epoch  <= win[cap_ctx].tag.nco_epoch;
           buf_q[b][i].framed <= win[cap_ctx].tag.framed;
@@ -159,6 +161,30 @@ module osd_upd_cap
   end
 
   // ---------------------------------------------------------------------------
+  // Window RAM, word {bank, entry}
+  // ---------------------------------------------------------------------------
+  logic [RAM_ADDR_W-1:0] ram_wr_addr;
+  logic [RAM_ADDR_W-1:0] ram_rd_addr;
+
+  assign ram_wr_addr = {cap_bank, cap_count[IDX_W-1:0]};
+  assign ram_rd_addr = {read_bank, read_idx};
+
+  osd_ram_1r1w #(
+      .CFG   (CFG),
+      .WIDTH (WIN_W),
+      .DEPTH (NBANK * BUF_N),
+      .ADDR_W(RAM_ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (cap_we),
+      .wr_addr(ram_wr_addr),
+      .wr_data(win[cap_ctx].win),
+      .rd_en  (read_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(read_win)
+  );
+
+  // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
   assign read_active = bank_active_q[read_bank];
@@ -166,7 +192,6 @@ module osd_upd_cap
   assign read_count  = bank_count_q[read_bank];
   assign read_paired = buf_q[read_bank][read_idx].paired;
   assign read_epoch  = buf_q[read_bank][read_idx].epoch;
-  assign read_win    = buf_q[read_bank][read_idx].win;
   assign read_ref    = buf_q[read_bank][read_idx].rref;
 
   // ---------------------------------------------------------------------------
@@ -177,6 +202,11 @@ module osd_upd_cap
     a_buf_count :
     assert property (@(posedge clk) disable iff (!rst_n) bank_count_q[b] <= CNT_W_SL'(SC));
   end
+
+  // The bank being filled is never read, so the RAM never reads a word in
+  // the cycle it is written
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) read_en |-> (read_bank != cap_bank));
 `endif
 
 endmodule

@@ -11,14 +11,16 @@ module osd_upd_grad
     input logic rst_n,
 
     // Issue
-    input logic                                                issue_valid,
-    input logic      [CTX_W-1:0]                               issue_ctx,
-    input osd_mode_e                                           issue_mode,
-    input logic                                                issue_mod16,
-    input logic      [      4:0]                               issue_step,
-    input osd_mtap_t [      3:0][CFG.ntaps-1:0]                issue_taps,
-    input osd_smp_t  [      1:0][          1:0][CFG.ntaps-1:0] issue_win,
-    input osd_sym_t  [      1:0][          1:0]                issue_ref,
+    input logic                                 issue_valid,
+    input logic      [CTX_W-1:0]                issue_ctx,
+    input osd_mode_e                            issue_mode,
+    input logic                                 issue_mod16,
+    input logic      [      4:0]                issue_step,
+    input osd_mtap_t [      3:0][CFG.ntaps-1:0] issue_taps,
+    input osd_sym_t  [      1:0][          1:0] issue_ref,
+
+    // Window of the update issued in the cycle before, from the capture RAM
+    input osd_smp_t [1:0][1:0][CFG.ntaps-1:0] read_win,
 
     // Per-context drop of updates in flight
     input logic [CFG.nsc-1:0] flush,
@@ -151,15 +153,16 @@ module osd_upd_grad
     end
   end
 
-  // Windows travel to the gradient products, references to the error
-  win_arr_t [S_ERR:1]            win_q;
-  ref_arr_t [  S_Y:1]            ref_q;
-  cg_t      [    3:0][NTAPS-1:0] tap_q;
+  // Windows travel to the gradient products, references to the error. The
+  // RAM output register stands in for the window flops of stage S_IN.
+  win_arr_t [S_ERR:S_IN+1]            win_q;
+  ref_arr_t [       S_Y:1]            ref_q;
+  cg_t      [         3:0][NTAPS-1:0] tap_q;
 
   always_ff @(posedge clk) begin
-    win_q[1] <= issue_win;
-    ref_q[1] <= issue_ref;
-    for (int unsigned s = 2; s <= S_ERR; s++) begin
+    win_q[S_IN+1] <= read_win;
+    ref_q[1]      <= issue_ref;
+    for (int unsigned s = S_IN + 2; s <= S_ERR; s++) begin
       win_q[s] <= win_q[s-1];
     end
     for (int unsigned s = 2; s <= S_Y; s++) begin
@@ -186,10 +189,10 @@ module osd_upd_grad
       for (int unsigned o = 0; o < 2; o++) begin
         for (int unsigned k = 0; k < NTAPS; k++) begin
           for (int unsigned i = 0; i < 2; i++) begin
-            p_rr_q[q][o][k][i] <= tap_q[2*o+i][k].re * win_q[S_IN][q][i][k].re;
-            p_ii_q[q][o][k][i] <= tap_q[2*o+i][k].im * win_q[S_IN][q][i][k].im;
-            p_ri_q[q][o][k][i] <= tap_q[2*o+i][k].re * win_q[S_IN][q][i][k].im;
-            p_ir_q[q][o][k][i] <= tap_q[2*o+i][k].im * win_q[S_IN][q][i][k].re;
+            p_rr_q[q][o][k][i] <= tap_q[2*o+i][k].re * read_win[q][i][k].re;
+            p_ii_q[q][o][k][i] <= tap_q[2*o+i][k].im * read_win[q][i][k].im;
+            p_ri_q[q][o][k][i] <= tap_q[2*o+i][k].re * read_win[q][i][k].im;
+            p_ir_q[q][o][k][i] <= tap_q[2*o+i][k].im * read_win[q][i][k].re;
           end
         end
       end

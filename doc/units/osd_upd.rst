@@ -29,7 +29,11 @@ The unit is built from the modules listed below.
    * - Module
      - Function
    * - ``osd_upd``
-     - capture buffer, pairing, slot issue, master taps, commands, reports
+     - slot issue, master taps, commands, reports
+   * - ``osd_upd_cap``
+     - capture buffer tags, pairing, window RAM
+   * - ``osd_ram_1r1w``
+     - window RAM of the capture buffer (section 4.5)
    * - ``osd_upd_grad``
      - output, error and gradient pipeline of one update
    * - ``osd_upd_post``
@@ -180,9 +184,9 @@ in a cycle with ``ctl[d].clear`` high, and a clear of ``d`` stops the
 capture for the rest of the slot. Windows of other
 contexts, and windows of ``d`` outside slot ``m``, are not captured. The
 engine holds ``LEAD + 1`` slot buffers, the ``LEAD`` decided slots and the
-slot being served. They are flip-flops of about ``80 N + 112`` bits per
-entry, ``(LEAD + 1) x SC`` entries in all, because every window must wait
-``PAIR_LAT`` cycles for its reference.
+slot being served, because every window must wait ``PAIR_LAT`` cycles for
+its reference. The windows are kept in a RAM and the tags and references in
+flip-flops (section 4.5).
 
 4.2 Pairing
 -----------
@@ -219,6 +223,89 @@ export to the reference of the same beat with back-to-back beats. An
 elaboration assertion requires ``LEAD * SC >= PAIR_LAT + 1``. A reference
 delayed further by a gap inside the CPR lookahead may arrive after its
 entry's update cycle, and the entry is then dropped.
+
+4.5 Storage
+-----------
+
+The windows of all slot buffers share one 1R1W RAM, ``osd_ram_1r1w``, with
+one word per entry at address ``{bank, i}``. A word is the whole window of
+``80 N`` bits, and the RAM has ``(LEAD + 1) x 2^ceil(log2(SC))`` words. The
+capture writes at most one word per cycle into the bank being filled. An
+update issued in cycle ``t`` reads its word in ``t``, and the read data
+arrives in ``t + 1``, the cycle of the output products (section 5.2). The
+RAM output register therefore takes the place of the first window register
+of the update pipeline, and nothing changes at the ports. The served bank
+is never the bank being filled, so a read never meets a write of the same
+word. The beat index, NCO epoch, ``framed`` and paired bits and the
+references stay in flip-flops, because pairing compares the tags of every
+entry in every cycle and a reference can be stored up to the cycle before
+its update.
+
+The layout flow takes a memory of more than 4,096 bits only as a macro.
+With ``OSD_RAM_MACRO`` defined, ``osd_ram_1r1w`` places the register-file
+macros of the ASAP7 platform side by side across the word width, and keeps
+a RAM of 4,096 bits or less in flip-flops. The macro is chosen by depth as
+listed below. A RAM deeper than 128 words stops elaboration.
+
+.. list-table:: Register-file macros
+   :header-rows: 1
+
+   * - Words
+     - Macro
+     - Slice width
+   * - up to 32
+     - ``fakeregfile_32x46``
+     - 46
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+     - 64
+   * - 65 to 128
+     - ``fakeregfile_128x64``
+     - 64
+
+The window RAM of each build is given below. The layout build must name the
+macro's LEF and LIB files in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+
+.. list-table:: Window RAM per build
+   :header-rows: 1
+
+   * - Build
+     - Words
+     - Word width
+     - Macros
+   * - default (``N = 11``, ``SC = 16``, ``LEAD = 4``)
+     - 80
+     - 880
+     - 14 ``fakeregfile_128x64``
+   * - reduced (``N = 7``, ``SC = 16``, ``LEAD = 4``)
+     - 80
+     - 560
+     - 9 ``fakeregfile_128x64``
+
+Without ``OSD_RAM_MACRO`` the wrapper is a behavioral model. Simulation and
+the proofs use it, and ``make synth-unit`` maps it to flip-flops and lists
+it in ``memories.txt``, so a flip-flop count from that target includes the
+RAM. The register files leave a word undefined when it is read in the cycle
+it is written, so the model asserts that this never happens.
+
+The flip-flops of the engine at the default build are listed below. They are
+the ``$dff`` bits of a Yosys elaboration of ``osd_upd`` with ``proc``,
+``flatten``, ``opt`` and ``memory -nomap``, so the window RAM is counted as
+memory. This count is not a make target, and ``make synth-unit
+UNIT=osd_upd`` has not been run to the end.
+
+.. list-table:: Engine flip-flops, default build
+   :header-rows: 1
+
+   * - Storage of the windows
+     - Flip-flop bits
+     - RAM bits
+   * - flip-flops
+     - 144,471
+     - 0
+   * - RAM
+     - 73,191
+     - 70,400
 
 5 Slot service
 ==============
@@ -261,9 +348,10 @@ end of that cycle.
    * - Cycle
      - Step
    * - ``t``
-     - buffer entry and master taps read, ``g = h >>> 8``
+     - tags, reference and master taps read, ``g = h >>> 8``, window read
+       issued to the RAM
    * - ``t + 1``
-     - output products ``g * x``
+     - output products ``g * x`` from the RAM read data
    * - ``t + 2``
      - complex products, both inputs of a tap added
    * - ``t + 3`` to ``t + 2 + NS``
@@ -575,3 +663,7 @@ The module carries the assertions below.
      - ``swap`` only in the cycle after a ``load`` of the same context
    * - ``a_buf_count``
      - a slot buffer never holds more than ``SC`` entries
+   * - ``a_read_bank``
+     - the window RAM is never read in the bank being filled
+   * - ``a_no_read_during_write``
+     - in ``osd_ram_1r1w``, no read of the word written in the same cycle

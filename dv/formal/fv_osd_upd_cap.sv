@@ -187,6 +187,8 @@ module fv_osd_upd_cap
   // ---------------------------------------------------------------------------
   // Two copies
   // ---------------------------------------------------------------------------
+  // The engine never reads the bank being filled, nor a bank past the last
+  logic                                           read_en;
   logic     [     BANK_W-1:0]                     a_serve_bank;
   logic     [     BANK_W-1:0]                     b_serve_bank;
   logic                                           a_read_active;
@@ -218,6 +220,7 @@ module fv_osd_upd_cap
       .dd_ref     (a_ref),
       .clear      (clear),
       .serve_bank (a_serve_bank),
+      .read_en    (read_en),
       .read_bank  (read_bank),
       .read_idx   (read_idx),
       .read_active(a_read_active),
@@ -228,6 +231,8 @@ module fv_osd_upd_cap
       .read_win   (a_read_win),
       .read_ref   (a_read_ref)
   );
+
+  assign read_en = (32'(read_bank) < NBANK) && (read_bank != u_a.cap_bank);
 
   if (MODE == 0) begin : g_miter
     osd_upd_cap #(
@@ -244,6 +249,7 @@ module fv_osd_upd_cap
         .dd_ref     (b_ref),
         .clear      (b_clear),
         .serve_bank (b_serve_bank),
+        .read_en    (read_en),
         .read_bank  (read_bank),
         .read_idx   (read_idx),
         .read_active(b_read_active),
@@ -271,8 +277,18 @@ module fv_osd_upd_cap
     assert property (@(posedge clk) init_q || 32'(a_read_ctx) == ISO ||
       (a_read_active == b_read_active && a_read_count == b_read_count &&
        (32'(read_idx) >= 32'(a_read_count) || (a_read_paired == b_read_paired &&
-        a_read_epoch == b_read_epoch && a_read_win == b_read_win &&
-        (!a_read_paired || a_read_ref == b_read_ref)))));
+        a_read_epoch == b_read_epoch && (!a_read_paired || a_read_ref == b_read_ref)))));
+
+    // Window of a valid entry, one cycle after its read
+    logic read_check_q;
+
+    always_ff @(posedge clk) begin
+      read_check_q <= !init_q && read_en && 32'(a_read_ctx) != ISO &&
+                      32'(read_idx) < 32'(a_read_count);
+    end
+
+    a_iso_read_win :
+    assert property (@(posedge clk) init_q || !read_check_q || a_read_win == b_read_win);
 
     for (genvar b = 0; b < NBANK; b++) begin : g_bank
       a_iso_bank :
@@ -283,7 +299,8 @@ module fv_osd_upd_cap
       for (genvar i = 0; i < BUF_N; i++) begin : g_entry
         a_iso_entry :
         assert property (@(posedge clk) init_q || 32'(u_a.bank_ctx_q[b]) == ISO ||
-          i >= 32'(u_a.bank_count_q[b]) || (u_a.buf_q[b][i].win == u_b.buf_q[b][i].win &&
+          i >= 32'(u_a.bank_count_q[b]) ||
+          (u_a.u_ram.g_model.mem_q[b*BUF_N+i] == u_b.u_ram.g_model.mem_q[b*BUF_N+i] &&
           u_a.buf_q[b][i].beat == u_b.buf_q[b][i].beat &&
           u_a.buf_q[b][i].epoch == u_b.buf_q[b][i].epoch &&
           u_a.buf_q[b][i].framed == u_b.buf_q[b][i].framed &&
