@@ -192,9 +192,9 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
    * - 0x10
      - ``LOOP_GAINS``
      - SH
-     - 4:0, 12:8, 20:16
-     - ``cent_gain``, ``trk_step``, ``ft_gain``
-     - 0x000A0808
+     - 4:0, 12:8, 20:16, 28:24
+     - ``cent_kp``, ``trk_step``, ``ft_gain``, ``cent_ki``
+     - 0x090A0804
    * - 0x14
      - ``CPR``
      - SH

@@ -10,10 +10,14 @@ carrier NCO, stores the derotated samples in an elastic buffer, and
 resamples them with a cubic Farrow interpolator so that each output beat has
 exactly two samples per symbol with even samples on symbol centres. A
 Gardner detector on the output beats drives a proportional-integral timing
-loop, and a slow second term from the engine's tap centroid keeps the
-equalizer taps centred. The unit also keeps the superframe beat counter,
-carries out the symbol slip at frame lock, and watches the input for
-missing beats.
+loop. The energy centroid of the context's taps, reported by the engine
+after each served slot, is a second error input of the same loop with its
+own proportional and integral gains. It keeps the equalizer taps centred,
+and because it reaches the integrator the loop also learns the
+sampling-clock offset when the Gardner error vanishes (a DGD of half a
+symbol with both principal states equally excited). The unit also keeps
+the superframe beat counter, carries out the symbol slip at frame lock, and
+watches the input for missing beats.
 
 The data path is shown below. The numbers are the cycles, counted from the
 cycle in which the input beat is presented, at which each result is
@@ -27,6 +31,13 @@ visible.
         -> Horner 2 (11) -> tr_beat (12)
    tr_beat (12) -> detector products (13) -> sums (14, 15, 16)
         -> gain shifts (17) -> loop registers (18)
+
+The centroid path is shown below, counted from the cycle ``r`` in which a
+report is presented.
+
+.. code-block:: text
+
+   centroid (r) -> KICK, CINC (r + 1) -> INTEG (r + 2) -> DELTA (r + 3)
 
 Every number, rounding and cycle below applies to every build. ``P`` is
 ``CFG.p``, ``N = 8192 / P`` is the number of beats in a superframe and
@@ -60,7 +71,7 @@ specification, section 6.
      - in
      - ``osd_ctx_cfg_t``
      - active control set, ``tr_kp``, ``tr_ki``, ``tr_kp_acq``,
-       ``tr_ki_acq`` and ``cent_gain`` are used
+       ``tr_ki_acq``, ``cent_kp`` and ``cent_ki`` are used
    * - ``cfg_epoch``
      - in
      - 1
@@ -379,41 +390,86 @@ value.
 The gains are ``kp = tr_kp`` and ``ki = tr_ki`` when ``ctl.state`` is
 ``LOCK_TRACK`` in cycle ``t + 16``, and ``tr_kp_acq`` and ``tr_ki_acq``
 otherwise. Here ``t + 12`` is the cycle in which the beat is visible at
-``tr_beat`` and ``G`` is visible in cycle ``t + 16``. The integrator ``INTEG`` (signed, units of ``2^-33`` sample,
-``|INTEG| <= 2^27``) and ``DELTA`` are updated at the end of cycle
+``tr_beat`` and ``G`` is visible in cycle ``t + 16``. The products and sums
+advance only in active cycles, so a beat reaches the loop registers only
+when the unit is active in every cycle from ``t + 12`` to ``t + 17``. The
+integrator ``INTEG`` (signed, units of ``2^-33`` sample per sample,
+``|INTEG| <= 2^27``) and ``DELTA`` are then updated at the end of cycle
 ``t + 17`` from registers loaded at the end of cycle ``t + 16``.
 
 .. code-block:: text
 
    prop   = GN >>> kp                                  (end of t + 16)
-   inc    = (GN * 2^9) >>> ki                          (end of t + 16)
+   inc    = (GN * 2^9) >>> ki                          (end of t + 16, 34 bits)
    DELTA  = clamp(prop + (INTEG >>> 12), 2^15)          (end of t + 17)
-   INTEG  = clamp(INTEG + inc, 2^27)                    (end of t + 17)
 
 ``DELTA`` uses the integrator value before the update. A decision in cycle
 ``t + 18`` or later uses the new ``DELTA``. The integral path therefore
 runs ``2^-3`` below its register gain, which sets the damping at the
-default gains (section 11).
+default gains (section 11). Apart from a reset or clear, ``DELTA`` changes
+only at a Gardner update. The integrator update, which also takes the
+centroid increment, is given in section 7.4.
 
-7.3 Tap centroid term
----------------------
+7.3 Tap centroid
+----------------
 
 A centroid report (``tr_ctl.cent_valid``) gives the energy centroid of the
-context's taps, ``centroid`` in taps off centre, Q5.6, positive when the
-energy sits at higher tap indices (older samples). The timing then moves
-earlier by the scaled centroid. At the end of an active cycle with a report,
+context's taps, ``centroid`` (12 bits, signed) in taps off centre, Q5.6,
+positive when the energy sits at higher tap indices (older samples). A tap
+is one sample. The timing then moves earlier by the scaled centroid in the
+proportional path, and the per-sample increment falls by the scaled
+centroid in the integral path. The gains are ``cent_kp`` and ``cent_ki``
+of the active set in every lock state.
+
+A report presented in cycle ``r`` is accepted when the unit is active in
+cycle ``r``. Reports in other cycles are ignored. For an accepted report,
+with ``cent_kp`` and ``cent_ki`` taken in cycle ``r``,
 
 .. code-block:: text
 
-   kick = -((centroid * 2^15) >>> cent_gain)
-   KICK = clamp(KICK_base + kick, 2^19)
+   s     = centroid * 2^15                      (27 bits, 2^-21 sample)
+   kick  = -(s >>> cent_kp)                     (28 bits)
+   KICK  = clamp(KICK_base + kick, 2^19)        (end of r)
+   CINC  = -(s >>> cent_ki)                     (end of r, 28 bits)
 
-where ``KICK_base`` is zero when a beat is emitted in the same cycle (the
-old ``KICK`` went into that beat's advance) and ``KICK`` otherwise. At the
-end of a cycle with an emitted beat and no report, ``KICK`` loads zero.
-Reports in idle cycles are ignored. A
-tap is one sample, and ``2^19`` is a quarter of a sample, so reports
-accumulate until the next emitted beat takes them.
+``KICK_base`` is zero when a beat is emitted in cycle ``r`` (the old
+``KICK`` went into that beat's advance) and ``KICK`` otherwise. At the end
+of a cycle with an emitted beat and no accepted report, ``KICK`` loads
+zero, so reports accumulate until the next emitted beat takes them.
+``2^19`` is a quarter of a sample. ``CINC`` has the unit of ``INTEG``
+(``2^-33`` sample per sample).
+
+The register ``CINC`` and its valid bit ``CV`` are loaded at the end of
+every cycle. ``CV`` is one exactly when a report was accepted in that
+cycle, and ``CINC`` holds the report's increment. ``CINC`` enters the
+integrator at the end of cycle ``r + 1`` when the unit is active in cycle
+``r + 1``. If it is not, the increment is lost. ``KICK`` takes every
+accepted report at the end of cycle ``r`` as before.
+
+In loop terms, one report moves the timing by ``2^-cent_kp`` of the
+centroid, and the per-sample increment by ``2^-(cent_ki + 12)`` sample per
+sample for each sample of centroid.
+
+7.4 Integrator update
+---------------------
+
+At the end of every active cycle ``u``, with ``g`` = 1 when a Gardner
+update of section 7.2 is made at the end of ``u`` and ``v`` = 1 when ``CV``
+is set in cycle ``u``,
+
+.. code-block:: text
+
+   INTEG = clamp(INTEG + g * inc + v * CINC, 2^27)
+
+with both terms added before the single clamp. When ``g`` = 1 in the same
+cycle, ``DELTA`` is formed from ``INTEG`` before this update, so a
+centroid increment reaches ``DELTA`` at the first Gardner update after the
+end of cycle ``r + 1``, at the end of cycle ``r + 2`` at the earliest. A
+decision in cycle ``r + 3`` or later can use it.
+
+``ctl.cma_entry`` changes none of ``KICK``, ``CINC``, ``CV``, ``INTEG`` and
+``DELTA``, so a sampling offset learned before a return to CMA is kept.
+A frame sync, an overflow and a flush do not change them either.
 
 8 Superframe counter and tags
 =============================
@@ -567,17 +623,72 @@ tracking ``tr_kp`` = 6, ``tr_ki`` = 12) it gives the results below.
      - 39 dB
 
 A sampling-clock offset of 100 ppm needs ``DELTA`` of about 210, far
-inside the clamp of ``2^15`` (1.6 percent). The centroid term is a first
-order loop of gain ``2^-cent_gain`` per report (``2^-8`` at the default)
-and is slow against the engine's tap response.
+inside the clamp of ``2^15`` (1.6 percent), which the integrator holds as
+``INTEG`` of about 860,000.
+
+The centroid loop is evaluated per report by ``tr_loop.py --centroid 4,9``.
+A report moves the timing by ``2^-cent_kp`` of the centroid and the
+per-sample increment by ``2^-(cent_ki + 12)`` per sample of centroid, and
+the integral path acts through the samples that pass until the next report
+(15.625 samples per cycle at 3.125 GBd and 400 MHz). The correction is
+taken to land 128 cycles after the data it measures. This covers the
+window capture and pairing in the engine, the slot of 16 cycles and the
+report at ``17 + NS`` cycles after it. The report spacing depends on the
+lock state and on how many contexts acquire (section 9.1 of the interface
+specification). At the register defaults (``cent_kp`` = 4, ``cent_ki`` = 9)
+the script gives the results below.
+
+.. list-table:: Centroid loop at the default gains, P = 8
+   :header-rows: 1
+
+   * - Case
+     - Report spacing (cycles)
+     - Damping
+     - Crossover (rad per cycle)
+     - Phase margin
+     - Gain margin
+   * - tracking, 2 slots per round
+     - 128
+     - 1.01
+     - 5.0e-4
+     - 71 degrees
+     - 24 dB
+   * - four contexts acquiring, 4 slots per round
+     - 64
+     - 1.43
+     - 9.8e-4
+     - 74 degrees
+     - 20 dB
+   * - one context acquiring, 10 slots per round
+     - 25.6
+     - 2.26
+     - 2.4e-3
+     - 68 degrees
+     - 13 dB
+
+``cent_ki`` = 9 gives a damping of one at the tracking report rate, where
+the loop is slowest. The acquiring cases are overdamped because the
+integral gain per report falls with the report spacing. A 100 ppm offset
+that the Gardner term cannot see gives a timing lag of about 0.64 sample
+through the proportional path alone with one context acquiring, and the
+integrator removes it with a time constant of about 330 reports (8,400
+cycles).
+
+The figures above leave out the engine's own tap response, which lags the
+timing by the time the taps take to follow it. Note that this lag lowers
+the margins. With a first-order tap response of 1,024 cycles
+(``--tap-lag 1024``) the phase margins fall to 44, 34 and 18 degrees in
+the order of the table. A slower setting such as ``cent_kp`` = 5 and
+``cent_ki`` = 11 keeps a damping of one in tracking and gives 59, 53 and 36
+degrees with that lag, at half the learning speed.
 
 12 Reset and clear
 ==================
 
 ``rst_n`` and ``ctl.clear`` set ``A``, ``epoch``, ``nco_word``, ``F``,
 ``PHI``, ``wr``, ``rd``, ``fill``, ``MU``, ``DELTA``, ``INTEG``, ``KICK``,
-``CNT``, ``framed``, ``WD``, ``wd_expired``, ``buf_error``, the previous
-detector samples and every valid bit to zero. A clear also wins over
+``CINC``, ``CV``, ``CNT``, ``framed``, ``WD``, ``wd_expired``,
+``buf_error``, the previous detector samples and every valid bit to zero. A clear also wins over
 ``tr_ctl.nco_wr``, a centroid report and a frame sync in the same cycle.
 The sample storage is not reset. The first beat accepted after a clear or
 reset starts a new stream at position zero.
@@ -593,6 +704,10 @@ The unit checks the following properties with concurrent assertions.
 * An overflow is always flushed and flagged with ``buf_error``.
 * The write position is a multiple of ``2P``.
 * ``DELTA``, ``INTEG`` and ``KICK`` stay within their clamps.
+* ``INTEG`` changes only at the end of an active cycle with a Gardner
+  update or a pending centroid increment, and ``DELTA`` only with a
+  Gardner update or a clear.
+* A pending centroid increment follows an accepted report by one cycle.
 * Consecutive output beats have ``beat_idx`` increasing by one modulo
   ``N``, unless a frame sync, a clear, a reset or an idle cycle came between
   their emissions.
@@ -644,6 +759,21 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
        tone (RMS error below 1 LSB, worst below 3 LSB), the preset index and
        a stream move of ``2P + 2k`` samples across the sync with no phase
        step
+   * - 8
+     - constant samples, so that ``G`` is exactly zero, and single centroid
+       reports at chosen values and gains, including full-scale centroids
+       at ``cent_kp`` = ``cent_ki`` = 0, a report with a Gardner update in
+       the next cycle, a report followed by an idle cycle, a report in a
+       clear cycle and a report with ``cma_entry``
+     - every output against the model, and ``INTEG`` and the consumed
+       advance against values computed by hand from section 7.3
+   * - 9
+     - constant samples and centroid reports alone, one every 128 cycles,
+       each the timing error of a reference clock at +100 or -100 ppm taken
+       96 cycles before the report, at the default centroid gains
+     - every output against the model, ``INTEG`` within 5 percent of the
+       offset (about 860,000) and the timing error within 1 sample after
+       convergence
 
 The results of the runs are given below.
 
