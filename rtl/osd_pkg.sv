@@ -160,7 +160,8 @@ package osd_pkg;
     logic [4:0]  tr_ki;
     logic [4:0]  tr_kp_acq;        // timing loop gains 2^-k, acquisition
     logic [4:0]  tr_ki_acq;
-    logic [4:0]  cent_gain;        // centroid term 2^-k
+    logic [4:0]  cent_kp;          // centroid gains 2^-k, proportional
+    logic [4:0]  cent_ki;          // and integral
     logic [5:0]  cpr_window;       // phase window W in symbols, 1 to 32
     logic [4:0]  trk_step;         // polarization tracker step 2^-k
     logic [4:0]  ft_gain;          // frequency tracking gain 2^-k

@@ -60,7 +60,8 @@ module osd_regs
   localparam logic [4:0] TR_KI_RESET = 5'd12;
   localparam logic [4:0] TR_KP_ACQ_RESET = 5'd4;
   localparam logic [4:0] TR_KI_ACQ_RESET = 5'd9;
-  localparam logic [4:0] CENT_GAIN_RESET = 5'd8;
+  localparam logic [4:0] CENT_KP_RESET = 5'd4;
+  localparam logic [4:0] CENT_KI_RESET = 5'd9;
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
 
@@ -134,7 +135,7 @@ module osd_regs
       CTX_SNR_THRESH: 32'h0000_FFFF,
       CTX_LLR: 32'h0000_FFFF,
       CTX_CPR: 32'h000F_0F3F,
-      CTX_LOOP_GAINS: 32'h001F_1F1F,
+      CTX_LOOP_GAINS: 32'h1F1F_1F1F,
       CTX_TR_GAINS: 32'h1F1F_1F1F,
       CTX_STEPS: 32'h001F_1F1F,
       CTX_APPLY: 32'h0000_0000,
@@ -148,7 +149,9 @@ module osd_regs
       CTX_SNR_THRESH: {16'h0, SNR_THRESH_RESET},
       CTX_LLR: {16'h0, HDR_THRESH_RESET, LLR_SCALE_RESET},
       CTX_CPR: {12'h0, MISS_LIMIT_RESET, 4'h0, SLIP_PILOTS_RESET, 2'h0, CPR_WINDOW_RESET},
-      CTX_LOOP_GAINS: {11'h0, FT_GAIN_RESET, 3'h0, TRK_STEP_RESET, 3'h0, CENT_GAIN_RESET},
+      CTX_LOOP_GAINS: {
+        3'h0, CENT_KI_RESET, 3'h0, FT_GAIN_RESET, 3'h0, TRK_STEP_RESET, 3'h0, CENT_KP_RESET
+      },
       CTX_TR_GAINS: {
         3'h0, TR_KI_ACQ_RESET, 3'h0, TR_KP_ACQ_RESET, 3'h0, TR_KI_RESET, 3'h0, TR_KP_RESET
       },
@@ -437,7 +440,8 @@ module osd_regs
       ctx_cfg[c].tr_ki       = ctx_active[c][CTX_TR_GAINS][12:8];
       ctx_cfg[c].tr_kp_acq   = ctx_active[c][CTX_TR_GAINS][20:16];
       ctx_cfg[c].tr_ki_acq   = ctx_active[c][CTX_TR_GAINS][28:24];
-      ctx_cfg[c].cent_gain   = ctx_active[c][CTX_LOOP_GAINS][4:0];
+      ctx_cfg[c].cent_kp     = ctx_active[c][CTX_LOOP_GAINS][4:0];
+      ctx_cfg[c].cent_ki     = ctx_active[c][CTX_LOOP_GAINS][28:24];
       ctx_cfg[c].trk_step    = ctx_active[c][CTX_LOOP_GAINS][12:8];
       ctx_cfg[c].ft_gain     = ctx_active[c][CTX_LOOP_GAINS][20:16];
       ctx_cfg[c].cpr_window  = ctx_active[c][CTX_CPR][5:0];

@@ -122,7 +122,7 @@ module osd_tr
       .active       (active),
       .clear        (ctl.clear),
       .cma_entry    (ctl.cma_entry),
-      .cent_gain    (ctx_cfg.cent_gain),
+      .cent_kp      (ctx_cfg.cent_kp),
       .cent_valid   (tr_ctl.cent_valid),
       .centroid     (tr_ctl.centroid),
       .sync_valid   (sync.valid),
@@ -165,17 +165,20 @@ module osd_tr
       .tr_beat_t(tr_beat_t),
       .DELTA_W  (DELTA_W)
   ) u_loop (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .active (active),
-      .clear  (ctl.clear),
-      .track  (track),
-      .kp     (ctx_cfg.tr_kp),
-      .ki     (ctx_cfg.tr_ki),
-      .kp_acq (ctx_cfg.tr_kp_acq),
-      .ki_acq (ctx_cfg.tr_ki_acq),
-      .tr_beat(tr_beat),
-      .delta  (delta)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (active),
+      .clear     (ctl.clear),
+      .track     (track),
+      .kp        (ctx_cfg.tr_kp),
+      .ki        (ctx_cfg.tr_ki),
+      .kp_acq    (ctx_cfg.tr_kp_acq),
+      .ki_acq    (ctx_cfg.tr_ki_acq),
+      .cent_ki   (ctx_cfg.cent_ki),
+      .cent_valid(tr_ctl.cent_valid),
+      .centroid  (tr_ctl.centroid),
+      .tr_beat   (tr_beat),
+      .delta     (delta)
   );
 
   // ---------------------------------------------------------------------------

@@ -17,7 +17,7 @@ module osd_tr_buf
     input logic                         active,
     input logic                         clear,
     input logic                         cma_entry,
-    input logic        [           4:0] cent_gain,
+    input logic        [           4:0] cent_kp,
     input logic                         cent_valid,
     input logic signed [    CENT_W-1:0] centroid,
     input logic                         sync_valid,
@@ -138,7 +138,7 @@ module osd_tr_buf
 
   always_comb begin
     ksum_t scaled;
-    scaled   = (ksum_t'(centroid) <<< CENT_SH) >>> cent_gain;
+    scaled   = (ksum_t'(centroid) <<< CENT_SH) >>> cent_kp;
     kick_new = -scaled;
     kick_sum = (emit ? '0 : ksum_t'(kick_q)) + kick_new;
     if (kick_sum > ksum_t'(KICK_MAX)) begin

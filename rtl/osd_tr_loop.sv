@@ -21,6 +21,11 @@ module osd_tr_loop
     input logic [4:0] kp_acq,
     input logic [4:0] ki_acq,
 
+    // Centroid report
+    input logic        [       4:0] cent_ki,
+    input logic                     cent_valid,
+    input logic signed [CENT_W-1:0] centroid,
+
     // Output beats, the tag is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input tr_beat_t tr_beat,
@@ -42,6 +47,8 @@ module osd_tr_loop
   localparam int unsigned INC_W = DET_W + INC_SHIFT;
   localparam int unsigned INT_W = 29;
   localparam int unsigned INT_FRAC = 12;
+  localparam int unsigned CENT_SH = 15;
+  localparam int unsigned CINC_W = CENT_W + CENT_SH + 1;
   localparam int signed DELTA_MAX = 1 << 15;
   localparam int signed INT_MAX = 1 << 27;
 
@@ -51,6 +58,7 @@ module osd_tr_loop
   typedef logic signed [DET_W-1:0] det_t;
   typedef logic signed [INC_W-1:0] inc_t;
   typedef logic signed [INT_W-1:0] integ_t;
+  typedef logic signed [CINC_W-1:0] cinc_t;
   typedef logic signed [INC_W+1:0] wide_t;
 
   // ---------------------------------------------------------------------------
@@ -200,10 +208,44 @@ module osd_tr_loop
   end
 
   // ---------------------------------------------------------------------------
+  // Centroid increment
+  // ---------------------------------------------------------------------------
+  logic  cent_accept;
+  logic  cent_pend_q;
+  cinc_t cent_scaled;
+  cinc_t cent_inc_q;
+
+  assign cent_accept = cent_valid && active;
+  assign cent_scaled = (cinc_t'(centroid) <<< CENT_SH) >>> cent_ki;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cent_pend_q <= 1'b0;
+    end else begin
+      cent_pend_q <= cent_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cent_accept) begin
+      cent_inc_q <= -cent_scaled;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Loop registers
   // ---------------------------------------------------------------------------
   integ_t integ_q;
   logic signed [DELTA_W-1:0] delta_q;
+  logic gardner;
+  logic integrate;
+  wide_t gardner_term;
+  wide_t cent_term;
+
+  assign gardner      = valid_g_q && active;
+  assign integrate    = (valid_g_q || cent_pend_q) && active;
+  assign gardner_term = valid_g_q ? wide_t'(inc_q) : '0;
+  assign cent_term    = cent_pend_q ? wide_t'(cent_inc_q) : '0;
 
   function automatic wide_t clamp(input wide_t value, input int signed limit);
     if (value > wide_t'(limit)) begin
@@ -221,7 +263,7 @@ module osd_tr_loop
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign next_delta = clamp(wide_t'(prop_q) + (wide_t'(integ_q) >>> INT_FRAC), DELTA_MAX);
-  assign next_integ = clamp(wide_t'(integ_q) + wide_t'(inc_q), INT_MAX);
+  assign next_integ = clamp(wide_t'(integ_q) + gardner_term + cent_term, INT_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,9 +272,13 @@ module osd_tr_loop
     end else if (clear) begin
       integ_q <= '0;
       delta_q <= '0;
-    end else if (valid_g_q && active) begin
-      delta_q <= DELTA_W'(next_delta);
-      integ_q <= INT_W'(next_integ);
+    end else begin
+      if (gardner) begin
+        delta_q <= DELTA_W'(next_delta);
+      end
+      if (integrate) begin
+        integ_q <= INT_W'(next_integ);
+      end
     end
   end
 
@@ -260,11 +306,35 @@ module osd_tr_loop
     @(posedge clk) disable iff (!rst_n) (delta_q != $past(
         delta_q
     )) |-> $past(
-        clear || (valid_g_q && active)
+        clear || gardner
     );
   endproperty
   a_delta_moves_after_beat :
   assert property (p_delta_moves_after_beat);
+
+  property p_integ_moves_on_update;
+    @(posedge clk) disable iff (!rst_n) (integ_q != $past(
+        integ_q
+    )) |-> $past(
+        clear || integrate
+    );
+  endproperty
+  a_integ_moves_on_update :
+  assert property (p_integ_moves_on_update);
+
+  property p_centroid_pending;
+    @(posedge clk) disable iff (!rst_n) cent_accept |=> cent_pend_q;
+  endproperty
+  a_centroid_pending :
+  assert property (p_centroid_pending);
+
+  property p_centroid_from_report;
+    @(posedge clk) disable iff (!rst_n) cent_pend_q |-> $past(
+        cent_accept
+    );
+  endproperty
+  a_centroid_from_report :
+  assert property (p_centroid_from_report);
 `endif
 
 endmodule

@@ -32,7 +32,8 @@ class tr_stim #(
   int                        ki;
   int                        kp_acq;
   int                        ki_acq;
-  int                        cent_gain;
+  int                        cent_kp;
+  int                        cent_ki;
   int                        wd_limit;
 endclass
 
@@ -103,6 +104,8 @@ class tr_model #(
   int            delta;
   longint        integ;
   int            kick;
+  longint        cinc;
+  bit            cent_pend;
   int            count;
   bit            framed;
   bit            restart;
@@ -161,16 +164,18 @@ class tr_model #(
     mem_re.delete();
     mem_im.delete();
     slot_epoch.delete();
-    wr      = 0;
-    fill    = 0;
-    mu      = 0;
-    delta   = 0;
-    integ   = 0;
-    kick    = 0;
-    count   = 0;
-    framed  = 0;
-    restart = 1;
-    error   = 0;
+    wr        = 0;
+    fill      = 0;
+    mu        = 0;
+    delta     = 0;
+    integ     = 0;
+    kick      = 0;
+    cinc      = 0;
+    cent_pend = 0;
+    count     = 0;
+    framed    = 0;
+    restart   = 1;
+    error     = 0;
     flight.delete();
     out_valid = 0;
     for (int pol = 0; pol < 2; pol++) begin
@@ -402,7 +407,7 @@ class tr_model #(
     if (active) begin
       if (s.cent_valid) begin
         longint scaled;
-        scaled    = (longint'(s.centroid) * (1 << 15)) >>> s.cent_gain;
+        scaled    = (longint'(s.centroid) * (1 << 15)) >>> s.cent_kp;
         kick_next = int'(clamp((emit ? 0 : kick) - scaled, KICK_MAX));
       end else if (emit) begin
         kick_next = 0;
@@ -434,6 +439,10 @@ class tr_model #(
     delta_next = delta;
     integ_next = integ;
     if (active) begin
+      bit     gardner;
+      longint g_inc;
+      gardner = 0;
+      g_inc   = 0;
       for (int e = 0; e < loop_due.size(); e++) begin
         if (loop_due[e] != cycle) continue;
         if (!loop_scaled[e]) begin
@@ -449,8 +458,12 @@ class tr_model #(
           loop_due[e]    = cycle + 1;
         end else begin
           delta_next = int'(clamp(loop_prop[e] + (integ >>> 12), DELTA_MAX));
-          integ_next = clamp(integ + loop_inc[e], INT_MAX);
+          gardner    = 1;
+          g_inc      = loop_inc[e];
         end
+      end
+      if (gardner || cent_pend) begin
+        integ_next = clamp(integ + g_inc + (cent_pend ? cinc : 0), INT_MAX);
       end
     end
     while (loop_due.size() > 0 && loop_scaled[0] && loop_due[0] == cycle) begin
@@ -462,6 +475,10 @@ class tr_model #(
     end
     delta = delta_next;
     integ = integ_next;
+
+    // Centroid increment, into the integrator one cycle on
+    cent_pend = active && s.cent_valid;
+    if (cent_pend) cinc = -((longint'(s.centroid) * (1 << 15)) >>> s.cent_ki);
 
     // Detector on the beat visible in this cycle
     if (out_valid) begin
@@ -619,7 +636,7 @@ module tb_osd_tr;
   localparam int P = `TB_P;
   localparam osd_cfg_t CFG = '{nsc: 1, p: P, ntaps: 7, slot_cycles: 16, lead: 4};
   localparam int NS = 2 * P;
-  localparam longint MAX_CYCLES = 400000;
+  localparam longint MAX_CYCLES = 800000;
 
   `include "osd_types.svh"
 
@@ -701,6 +718,14 @@ module tb_osd_tr;
   real    evm_err;
   real    evm_ref;
 
+  // Centroid loop measurement
+  int     both_updates;
+  bit     cent_track;
+  real    track_ppm;
+  longint track_beats;
+  real    track_x0;
+  real    track_err;
+
   // ---------------------------------------------------------------------------
   // Driver
   // ---------------------------------------------------------------------------
@@ -733,7 +758,8 @@ module tb_osd_tr;
     ctx_cfg.tr_ki          = 5'(s.ki);
     ctx_cfg.tr_kp_acq      = 5'(s.kp_acq);
     ctx_cfg.tr_ki_acq      = 5'(s.ki_acq);
-    ctx_cfg.cent_gain      = 5'(s.cent_gain);
+    ctx_cfg.cent_kp        = 5'(s.cent_kp);
+    ctx_cfg.cent_ki        = 5'(s.cent_ki);
     glb_cfg                = '0;
     glb_cfg.watchdog_limit = 16'(s.wd_limit);
   endtask
@@ -757,7 +783,12 @@ module tb_osd_tr;
     check("framed", framed, model.framed);
     check("nco_word", nco_word, model.word);
     check("sf_boundary", sf_boundary, model.out_valid && model.out.beat_idx == 0);
+    check("MU", dut.u_buf.mu_q, model.mu);
+    check("KICK", dut.u_buf.kick_q, model.kick);
+    check("DELTA", dut.u_loop.delta_q, model.delta);
+    check("INTEG", dut.u_loop.integ_q, model.integ);
     if (buf_error) buf_errors++;
+    if (dut.u_loop.gardner && dut.u_loop.cent_pend_q && dut.u_loop.inc_q != 0) both_updates++;
     if (tr_beat.valid && model.out_valid) begin
       item_t it;
       it = model.out;
@@ -791,6 +822,13 @@ module tb_osd_tr;
       end
       last_idx = tr_beat.tag.beat_idx;
       last_pos = it.pos[0];
+      if (cent_track) begin
+        real ideal;
+        if (track_beats == 0) track_x0 = it.pos[0];
+        ideal     = track_x0 + real'(track_beats * NS) / (1.0 + track_ppm * 1e-6);
+        track_err = it.pos[0] - ideal;
+        track_beats++;
+      end
       if (tone_check) begin
         for (int k = 0; k < NS; k++) begin
           real frac;
@@ -856,14 +894,15 @@ module tb_osd_tr;
   // ---------------------------------------------------------------------------
   function automatic stim_t base_stim(osd_lock_e state);
     stim_t s;
-    s           = new();
-    s.state     = state;
-    s.kp        = 6;
-    s.ki        = 12;
-    s.kp_acq    = 4;
-    s.ki_acq    = 9;
-    s.cent_gain = 8;
-    s.wd_limit  = 4096;
+    s          = new();
+    s.state    = state;
+    s.kp       = 6;
+    s.ki       = 12;
+    s.kp_acq   = 4;
+    s.ki_acq   = 9;
+    s.cent_kp  = 4;
+    s.cent_ki  = 9;
+    s.wd_limit = 4096;
     return s;
   endfunction
 
@@ -879,7 +918,7 @@ module tb_osd_tr;
   // Random traffic with control events; rates in per mille
   task automatic random_phase(int cycles, int valid_pm, int event_pm, int sync_pm, int clear_pm,
                               int off_pm, int rst_pm, int wd_limit, int cent_pm, int centroid_lo,
-                              int centroid_hi, int cent_gain);
+                              int centroid_hi, int cent_kp);
     osd_lock_e        state;
     bit        [31:0] ft;
     int               long_gap;
@@ -914,7 +953,8 @@ module tb_osd_tr;
       s.cma_entry   = $urandom_range(999) < event_pm / 2;
       s.cent_valid  = $urandom_range(999) < cent_pm;
       s.centroid    = centroid_lo + int'($urandom_range(centroid_hi - centroid_lo));
-      s.cent_gain   = cent_gain;
+      s.cent_kp     = cent_kp;
+      s.cent_ki     = $urandom_range(0, 16);
       s.sync_valid  = $urandom_range(999) < sync_pm;
       s.sync_beat   = $urandom_range(8192 / P - 1);
       s.sync_offset = $urandom_range(P - 1);
@@ -1009,7 +1049,8 @@ module tb_osd_tr;
       s.nco_word   = word;
       s.cent_valid = 1;
       s.centroid   = -16;
-      s.cent_gain  = 0;
+      s.cent_kp    = 0;
+      s.cent_ki    = 31;
       run_cycle(s);
     end
     repeat (6) run_cycle(base_stim(LOCK_CMA));
@@ -1053,6 +1094,153 @@ module tb_osd_tr;
     tone_check = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Centroid paths on a flat input
+  // ---------------------------------------------------------------------------
+  // Constant samples give a Gardner error of exactly zero, because the
+  // previous and the next centre of every symbol are equal.
+  function automatic stim_t flat_stim(osd_lock_e state, bit valid);
+    stim_t s;
+    s       = base_stim(state);
+    s.valid = valid;
+    for (int k = 0; k < NS; k++) begin
+      s.smp_re[0][k] = 100;
+      s.smp_im[0][k] = 50;
+      s.smp_re[1][k] = -70;
+      s.smp_im[1][k] = 20;
+    end
+    return s;
+  endfunction
+
+  function automatic stim_t report_stim(osd_lock_e state, int centroid, int cent_kp, int cent_ki);
+    stim_t s;
+    s            = flat_stim(state, 0);
+    s.cent_valid = 1;
+    s.centroid   = centroid;
+    s.cent_kp    = cent_kp;
+    s.cent_ki    = cent_ki;
+    return s;
+  endfunction
+
+  // Values computed from the centroid equations, not from the model
+  task automatic expect_loop(string what, longint integ, longint kick, longint delta);
+    $display("  %s: INTEG %0d KICK %0d DELTA %0d", what, dut.u_loop.integ_q, dut.u_buf.kick_q,
+             dut.u_loop.delta_q);
+    check({what, " INTEG"}, dut.u_loop.integ_q, integ);
+    check({what, " KICK"}, dut.u_buf.kick_q, kick);
+    check({what, " DELTA"}, dut.u_loop.delta_q, delta);
+  endtask
+
+  // A report in cycle r, then two quiet cycles so that INTEG shows it
+  task automatic report_and_wait(stim_t s, osd_lock_e after);
+    run_cycle(s);
+    run_cycle(flat_stim(after, 0));
+    run_cycle(flat_stim(LOCK_CMA, 0));
+  endtask
+
+  task automatic centroid_directed();
+    stim_t s;
+    s     = base_stim(LOCK_OFF);
+    s.rst = 1;
+    run_cycle(s);
+    repeat (4) run_cycle(flat_stim(LOCK_CMA, 0));
+
+    // Full scale at zero shifts, both clamps
+    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
+    expect_loop("full scale", 1 << 26, 1 << 19, 0);
+    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
+    expect_loop("to the clamp", 1 << 27, 1 << 19, 0);
+    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
+    expect_loop("held at the clamp", 1 << 27, 1 << 19, 0);
+
+    // Opposite sign, separate shifts, floor rounding
+    report_and_wait(report_stim(LOCK_CMA, 2047, 3, 5), LOCK_CMA);
+    expect_loop("opposite sign", (1 << 27) - 2096128, -(1 << 19), 0);
+    report_and_wait(report_stim(LOCK_CMA, -1, 31, 31), LOCK_CMA);
+    expect_loop("floor of -1", (1 << 27) - 2096127, -(1 << 19) + 1, 0);
+
+    // CMA entry leaves both paths alone
+    s           = report_stim(LOCK_CMA, 5, 20, 10);
+    s.cma_entry = 1;
+    report_and_wait(s, LOCK_CMA);
+    expect_loop("with cma_entry", (1 << 27) - 2096287, -(1 << 19) + 1, 0);
+
+    // An idle cycle after the report loses the increment, not the kick
+    report_and_wait(report_stim(LOCK_CMA, -640, 31, 0), LOCK_OFF);
+    expect_loop("idle after report", (1 << 27) - 2096287, -(1 << 19) + 2, 0);
+
+    // A report in an idle cycle is ignored
+    report_and_wait(report_stim(LOCK_OFF, 100, 0, 0), LOCK_CMA);
+    expect_loop("report while off", (1 << 27) - 2096287, -(1 << 19) + 2, 0);
+
+    // A clear wins over a report
+    s       = report_stim(LOCK_CMA, 100, 0, 0);
+    s.clear = 1;
+    report_and_wait(s, LOCK_CMA);
+    expect_loop("report with clear", 0, 0, 0);
+
+    // A quarter-sample kick and one unit of DELTA, then beats
+    report_and_wait(report_stim(LOCK_CMA, -64, 2, 9), LOCK_CMA);
+    expect_loop("one sample early", 4096, 1 << 19, 0);
+    for (int c = 0; c < 40 && dut.u_buf.mu_q == 0; c++) run_cycle(flat_stim(LOCK_CMA, 1));
+    check("MU after the kick", dut.u_buf.mu_q, 1 << 19);
+    check("KICK taken", dut.u_buf.kick_q, 0);
+    for (int c = 0; c < 60 && dut.u_loop.delta_q == 0; c++) run_cycle(flat_stim(LOCK_CMA, 1));
+    check("DELTA from the integrator", dut.u_loop.delta_q, 1);
+    repeat (40) run_cycle(flat_stim(LOCK_CMA, 1));
+    expect_loop("after beats", 4096, 0, 1);
+  endtask
+
+  // Reports alone, one every 128 cycles, each the timing error 96 cycles old
+  task automatic centroid_learning(real ppm);
+    real    history[$];
+    real    worst_late;
+    real    worst;
+    real    held;
+    real    expected;
+    longint cycles;
+    stim_t  s;
+    s     = base_stim(LOCK_OFF);
+    s.rst = 1;
+    run_cycle(s);
+    cycles      = 240000 / P;
+    cent_track  = 1;
+    track_ppm   = ppm;
+    track_beats = 0;
+    track_err   = 0.0;
+    worst       = 0.0;
+    worst_late  = 0.0;
+    for (longint c = 0; c < cycles; c++) begin
+      s = flat_stim(LOCK_TRACK, $urandom_range(999) < 960);
+      if (history.size() > 96) begin
+        real value;
+        value = history.pop_front();
+        if (c % 128 == 0) begin
+          int centroid;
+          centroid     = int'($floor(value * 64.0 + 0.5));
+          centroid     = (centroid > 1023) ? 1023 : ((centroid < -1023) ? -1023 : centroid);
+          s.cent_valid = 1;
+          s.centroid   = centroid;
+        end
+      end
+      run_cycle(s);
+      history.push_back(track_err);
+      if (track_err > worst || -track_err > worst) worst = (track_err > 0) ? track_err : -track_err;
+      if (c > 3 * cycles / 4 && (track_err > worst_late || -track_err > worst_late)) begin
+        worst_late = (track_err > 0) ? track_err : -track_err;
+      end
+    end
+    cent_track = 0;
+    held       = real'(dut.u_loop.integ_q);
+    expected   = (1.0 / (1.0 + ppm * 1e-6) - 1.0) * 8589934592.0;
+    $display("  integrator %.0f (offset needs %.0f), worst error %.2f, last quarter %.3f samples",
+             held, expected, worst, worst_late);
+    if ((held - expected) / expected > 0.05 || (expected - held) / expected > 0.05) begin
+      $fatal(1, "centroid reports did not teach the integrator the clock offset");
+    end
+    if (worst_late > 1.0) $fatal(1, "timing error above one sample after convergence");
+  endtask
+
   // The integrator must hold the clock offset, -ppm * 2^21 / 10^6 per sample
   task automatic report_loop(real ppm, real evm_start, real evm_end);
     real held;
@@ -1087,6 +1275,9 @@ module tb_osd_tr;
     slip_seen    = 0;
     last_idx     = 0;
     last_pos     = 0.0;
+    both_updates = 0;
+    cent_track   = 0;
+    track_err    = 0.0;
 
     begin
       stim_t s;
@@ -1103,6 +1294,8 @@ module tb_osd_tr;
              model.emits, framed_beats, model.wd_rises);
     if (framed_beats == 0) $fatal(1, "no framed beat in phase 1");
     if (model.wd_rises == 0) $fatal(1, "watchdog never expired in phase 1");
+    $display("  Gardner and centroid increments in one cycle %0d", both_updates);
+    if (both_updates == 0) $fatal(1, "no cycle with both integrator increments in phase 1");
 
     // Clear and reset in mid-traffic
     $display("phase 2: clear and reset under traffic");
@@ -1154,6 +1347,14 @@ module tb_osd_tr;
     if ($sqrt(tone_err / tone_count) > 1.0 || $sqrt(tone_worst) > 3.0) begin
       $fatal(1, "derotated and interpolated tone off its analytic value");
     end
+
+    $display("phase 8: centroid paths, directed");
+    centroid_directed();
+
+    $display("phase 9: clock offset learned from centroid reports alone, +100 ppm");
+    centroid_learning(100.0);
+    $display("phase 9: clock offset learned from centroid reports alone, -100 ppm");
+    centroid_learning(-100.0);
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("cycles %0d, beats compared %0d", cycle, beats_seen);
