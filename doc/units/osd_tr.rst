@@ -717,10 +717,11 @@ The unit checks the following properties with concurrent assertions.
 14 Verification
 ===============
 
-The unit testbench ``tb_osd_tr`` compares every output of the unit, in every
-cycle, with a cycle-accurate reference model written from this document
-(a SystemVerilog class), and adds checks against analytic values that do
-not depend on the model. It builds at ``P = 4`` by default and at other
+The unit testbench ``tb_osd_tr`` compares every output of the unit and the
+timing state ``MU``, ``KICK``, ``DELTA`` and ``INTEG``, in every cycle,
+with a cycle-accurate reference model written from this document (a
+SystemVerilog class), and adds checks against analytic values that do not
+depend on the model. It builds at ``P = 4`` by default and at other
 values with ``+define+TB_P=<P>``. The phases are listed below.
 
 .. list-table:: Testbench phases
@@ -732,9 +733,10 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
    * - 1
      - random samples at 90 percent valid, random NCO writes, ``ft_word``,
        ``cma_entry``, centroid reports, frame syncs, clears, idle spells,
-       loop gains and watchdog gaps (limit 60)
-     - every output against the model, at least one framed beat and one
-       watchdog expiry
+       loop and centroid gains and watchdog gaps (limit 60)
+     - every output against the model, at least one framed beat, one
+       watchdog expiry and one cycle in which a Gardner and a centroid
+       increment both reach ``INTEG``
    * - 2
      - as phase 1 with more clears and resets in mid-traffic
      - every output against the model
@@ -762,9 +764,9 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
    * - 8
      - constant samples, so that ``G`` is exactly zero, and single centroid
        reports at chosen values and gains, including full-scale centroids
-       at ``cent_kp`` = ``cent_ki`` = 0, a report with a Gardner update in
-       the next cycle, a report followed by an idle cycle, a report in a
-       clear cycle and a report with ``cma_entry``
+       at ``cent_kp`` = ``cent_ki`` = 0, a report followed by an idle
+       cycle, a report in an idle cycle, a report in a clear cycle and a
+       report with ``cma_entry``
      - every output against the model, and ``INTEG`` and the consumed
        advance against values computed by hand from section 7.3
    * - 9
@@ -784,21 +786,29 @@ The results of the runs are given below.
      - Beats compared
      - Converged EVM (phases 5, 6)
      - Tone error, RMS and worst
+     - Integrator learned from centroids (phase 9, +100 and -100 ppm)
+     - Timing error, worst and last quarter (phase 9)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 58,612
-     - -29.6 dB, -27.6 dB
-     - 0.72 and 1.39 LSB
+     - 173,937
+     - -29.7 dB, -27.7 dB
+     - 0.72 and 1.43 LSB
+     - 97.8 and 98.2 percent
+     - 1.37 and 0.11 sample
      - pass
    * - ``P = 2`` (``+define+TB_P=2``)
-     - 81,578
-     - -32.2 dB, -28.0 dB
-     - 0.72 and 1.39 LSB
+     - 312,712
+     - -32.9 dB, -27.9 dB
+     - 0.72 and 1.43 LSB
+     - 97.3 and 97.7 percent
+     - 0.74 and 0.06 sample
      - pass
    * - ``P = 8`` (``+define+TB_P=8``)
-     - 48,311
-     - -28.5 dB, -28.2 dB
+     - 105,968
+     - -28.8 dB, -28.4 dB
      - 0.72 and 1.43 LSB
+     - 99.0 and 99.4 percent
+     - 2.49 and 0.18 sample
      - pass
 
 The converged EVM is measured on the raw output against the ideal
@@ -806,3 +816,9 @@ constellation. It includes the response of the cubic kernel near the band
 edge of the roll-off 0.2 signal, which is a linear filter for a steady
 delay, and the jitter from the detector's pattern noise. The equalizer
 that follows is not modelled here.
+
+Phase 9 runs ``240000 / P`` cycles, so that each build sees about the same
+number of input samples. The worst timing error comes early in the run,
+before the integrator has learned the offset, and grows with the samples
+per report. In phase 9 the engine is modelled as a pure delay, so the
+tap response of section 11 is not included.
