@@ -39,7 +39,7 @@ module osd_cpr
   localparam int unsigned J_FR = 14;
   localparam int unsigned VV_IN_W = 8;
   localparam int unsigned PROD_W = J_W + SYM_W;
-  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned SUM_W = PROD_W + 3;
   localparam int unsigned ERR_W = SYM_W + 1;
   localparam int unsigned GPROD_W = ERR_W + SYM_W;
   localparam int unsigned GRAD_W = GPROD_W + 2;
@@ -141,66 +141,103 @@ module osd_cpr
   // ---------------------------------------------------------------------------
   // Tracker taps
   // ---------------------------------------------------------------------------
-  jacc_t jacc_re   [2][2];
-  jacc_t jacc_im   [2][2];
-  jtap_t jtap_re   [2][2];
-  jtap_t jtap_im   [2][2];
+  localparam int unsigned NT = osd_cpr_trig_pkg::TRK_TAPS;
+  localparam int unsigned CENTRE = (NT - 1) / 2;
+  localparam int unsigned EXT = P + 2 * CENTRE;
+  localparam int unsigned TSUM_W = PROD_W + 2;
+
+  typedef logic signed [TSUM_W-1:0] tsum_t;
+
+  jacc_t jacc_re   [NT][2][2];
+  jacc_t jacc_im   [NT][2][2];
+  jtap_t jtap_re   [NT][2][2];
+  jtap_t jtap_im   [NT][2][2];
   logic  trk_reset;
   logic  trk_adapt;
 
   // Error path registers, declared here for the update below
   logic  g3_valid;
-  grad_t [2-1:0][2-1:0] g3_grad_re;
-  grad_t [2-1:0][2-1:0] g3_grad_im;
+  grad_t [NT-1:0][2-1:0][2-1:0] g3_grad_re;
+  grad_t [NT-1:0][2-1:0][2-1:0] g3_grad_im;
 
   assign trk_reset = ctl.clear || ctl.cma_entry;
   assign trk_adapt = g3_valid && (ctl.state == LOCK_SYNC || ctl.state == LOCK_TRACK);
 
-  for (genvar gp = 0; gp < 2; gp++) begin : g_jrow
-    for (genvar gq = 0; gq < 2; gq++) begin : g_jcol
-      localparam jacc_t JACC_DIAG = (gp == gq) ? jacc_t'(1 <<< JACC_FR) : '0;
+  for (genvar gt = 0; gt < NT; gt++) begin : g_jtap
+    for (genvar gp = 0; gp < 2; gp++) begin : g_jrow
+      for (genvar gq = 0; gq < 2; gq++) begin : g_jcol
+        localparam jacc_t JACC_INIT = (gt == CENTRE && gp == gq) ? jacc_t'(1 <<< JACC_FR) : '0;
+        localparam bit IM_FREE = !(gt == CENTRE && gp == gq);
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          jacc_re[gp][gq] <= JACC_DIAG;
-          jacc_im[gp][gq] <= '0;
-          jtap_re[gp][gq] <= sat_jtap(JACC_DIAG);
-          jtap_im[gp][gq] <= '0;
-        end else if (trk_reset) begin
-          jacc_re[gp][gq] <= JACC_DIAG;
-          jacc_im[gp][gq] <= '0;
-          jtap_re[gp][gq] <= sat_jtap(JACC_DIAG);
-          jtap_im[gp][gq] <= '0;
-        end else begin
-          if (trk_adapt) begin
-            jacc_re[gp][gq] <= sat_jacc(
-                (JACC_W + 2)'(jacc_re[gp][gq]) + (JACC_W + 2)'(g3_grad_re[gp][gq] >>> cfg_trk_step)
-            );
-            // The row phase belongs to the phase estimate, so the diagonal stays real
-            if (gp != gq) begin
-              jacc_im[gp][gq] <= sat_jacc((JACC_W + 2)'(jacc_im[gp][gq]) + (JACC_W + 2)'(g3_grad_im[gp][gq] >>> cfg_trk_step)
-                  );
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            jacc_re[gt][gp][gq] <= JACC_INIT;
+            jacc_im[gt][gp][gq] <= '0;
+            jtap_re[gt][gp][gq] <= sat_jtap(JACC_INIT);
+            jtap_im[gt][gp][gq] <= '0;
+          end else if (trk_reset) begin
+            jacc_re[gt][gp][gq] <= JACC_INIT;
+            jacc_im[gt][gp][gq] <= '0;
+            jtap_re[gt][gp][gq] <= sat_jtap(JACC_INIT);
+            jtap_im[gt][gp][gq] <= '0;
+          end else begin
+            if (trk_adapt) begin
+              jacc_re[gt][gp][gq] <= sat_jacc(
+                  (JACC_W + 2)'(jacc_re[gt][gp][gq])
+                  + (JACC_W + 2)'(g3_grad_re[gt][gp][gq] >>> cfg_trk_step)
+              );
+              // The row phase belongs to the phase estimate, so the centre diagonal stays real
+              if (IM_FREE) begin
+                jacc_im[gt][gp][gq] <= sat_jacc((JACC_W + 2)'(jacc_im[gt][gp][gq])
+                    + (JACC_W + 2)'(g3_grad_im[gt][gp][gq] >>> cfg_trk_step));
+              end
             end
+            jtap_re[gt][gp][gq] <= sat_jtap(jacc_re[gt][gp][gq]);
+            jtap_im[gt][gp][gq] <= sat_jtap(jacc_im[gt][gp][gq]);
           end
-          jtap_re[gp][gq] <= sat_jtap(jacc_re[gp][gq]);
-          jtap_im[gp][gq] <= sat_jtap(jacc_im[gp][gq]);
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Held symbols of the previous beat
+  // ---------------------------------------------------------------------------
+  osd_sym_t [2*CENTRE-1:0][2-1:0] hold_sym;
+  osd_sym_t [   EXT-1:0][2-1:0] ext_sym;
+
+  // Symbol e of the extended beat is s(mP - 2 * CENTRE + e)
+  always_comb begin
+    for (int e = 0; e < 2 * CENTRE; e++) ext_sym[e] = hold_sym[e];
+    for (int j = 0; j < P; j++) begin
+      ext_sym[2*CENTRE+j][0] = eq_beat.x[j];
+      ext_sym[2*CENTRE+j][1] = eq_beat.y[j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_sym <= '0;
+    end else if (ctl.clear) begin
+      hold_sym <= '0;
+    end else if (eq_beat.valid) begin
+      for (int e = 0; e < 2 * CENTRE; e++) hold_sym[e] <= ext_sym[P+e];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tracker products
   // ---------------------------------------------------------------------------
-  logic                               t1_valid;
-  osd_tag_t                           t1_tag;
-  logic                               t1_mod16;
-  logic     [WIN_W-1:0]               t1_window;
-  osd_sym_t [    P-1:0][2-1:0]        t1_sym;
-  prod_t    [    P-1:0][2-1:0][2-1:0] t1_prod_rr;
-  prod_t    [    P-1:0][2-1:0][2-1:0] t1_prod_ii;
-  prod_t    [    P-1:0][2-1:0][2-1:0] t1_prod_ri;
-  prod_t    [    P-1:0][2-1:0][2-1:0] t1_prod_ir;
+  // Output j of a beat is u(mP - CENTRE + j), one symbol behind the beat
+  logic                                       t1_valid;
+  osd_tag_t                                   t1_tag;
+  logic                                       t1_mod16;
+  logic     [WIN_W-1:0]                       t1_window;
+  osd_sym_t [    P-1:0][2-1:0]                t1_sym;
+  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_rr;
+  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ii;
+  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ri;
+  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ir;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,31 +252,32 @@ module osd_cpr
     t1_mod16  <= beat_mod16;
     t1_window <= beat_window;
     for (int j = 0; j < P; j++) begin
-      t1_sym[j][0] <= eq_beat.x[j];
-      t1_sym[j][1] <= eq_beat.y[j];
+      t1_sym[j] <= ext_sym[j+CENTRE];
       for (int p = 0; p < 2; p++) begin
-        for (int q = 0; q < 2; q++) begin
-          osd_sym_t s;
-          s = (q == 0) ? eq_beat.x[j] : eq_beat.y[j];
-          t1_prod_rr[j][p][q] <= prod_t'(jtap_re[p][q]) * prod_t'(s.re);
-          t1_prod_ii[j][p][q] <= prod_t'(jtap_im[p][q]) * prod_t'(s.im);
-          t1_prod_ri[j][p][q] <= prod_t'(jtap_re[p][q]) * prod_t'(s.im);
-          t1_prod_ir[j][p][q] <= prod_t'(jtap_im[p][q]) * prod_t'(s.re);
+        for (int t = 0; t < NT; t++) begin
+          for (int q = 0; q < 2; q++) begin
+            osd_sym_t s;
+            s = ext_sym[j+t][q];
+            t1_prod_rr[j][p][t][q] <= prod_t'(jtap_re[t][p][q]) * prod_t'(s.re);
+            t1_prod_ii[j][p][t][q] <= prod_t'(jtap_im[t][p][q]) * prod_t'(s.im);
+            t1_prod_ri[j][p][t][q] <= prod_t'(jtap_re[t][p][q]) * prod_t'(s.im);
+            t1_prod_ir[j][p][t][q] <= prod_t'(jtap_im[t][p][q]) * prod_t'(s.re);
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Tracker sums
+  // Tracker sums per tap
   // ---------------------------------------------------------------------------
-  logic                        t2_valid;
-  osd_tag_t                    t2_tag;
-  logic                        t2_mod16;
-  logic     [WIN_W-1:0]        t2_window;
-  osd_sym_t [    P-1:0][2-1:0] t2_sym;
-  sum_t     [    P-1:0][2-1:0] t2_sum_re;
-  sum_t     [    P-1:0][2-1:0] t2_sum_im;
+  logic                                t2_valid;
+  osd_tag_t                            t2_tag;
+  logic                                t2_mod16;
+  logic     [WIN_W-1:0]                t2_window;
+  osd_sym_t [    P-1:0][2-1:0]         t2_sym;
+  tsum_t    [    P-1:0][2-1:0][NT-1:0] t2_tap_re;
+  tsum_t    [    P-1:0][2-1:0][NT-1:0] t2_tap_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,10 +294,12 @@ module osd_cpr
     t2_sym    <= t1_sym;
     for (int j = 0; j < P; j++) begin
       for (int p = 0; p < 2; p++) begin
-        t2_sum_re[j][p] <= sum_t'(t1_prod_rr[j][p][0]) - sum_t'(t1_prod_ii[j][p][0])
-                         + sum_t'(t1_prod_rr[j][p][1]) - sum_t'(t1_prod_ii[j][p][1]);
-        t2_sum_im[j][p] <= sum_t'(t1_prod_ri[j][p][0]) + sum_t'(t1_prod_ir[j][p][0])
-                         + sum_t'(t1_prod_ri[j][p][1]) + sum_t'(t1_prod_ir[j][p][1]);
+        for (int t = 0; t < NT; t++) begin
+          t2_tap_re[j][p][t] <= tsum_t'(t1_prod_rr[j][p][t][0]) - tsum_t'(t1_prod_ii[j][p][t][0])
+                              + tsum_t'(t1_prod_rr[j][p][t][1]) - tsum_t'(t1_prod_ii[j][p][t][1]);
+          t2_tap_im[j][p][t] <= tsum_t'(t1_prod_ri[j][p][t][0]) + tsum_t'(t1_prod_ir[j][p][t][0])
+                              + tsum_t'(t1_prod_ri[j][p][t][1]) + tsum_t'(t1_prod_ir[j][p][t][1]);
+        end
       end
     end
   end
@@ -291,10 +331,18 @@ module osd_cpr
     t3_sym    <= t2_sym;
     for (int j = 0; j < P; j++) begin
       for (int p = 0; p < 2; p++) begin
-        t3_u[j][p].re <= sat_sym((t2_sum_re[j][p] + sum_t'(1 <<< (J_FR - 1))) >>> J_FR);
-        t3_u[j][p].im <= sat_sym((t2_sum_im[j][p] + sum_t'(1 <<< (J_FR - 1))) >>> J_FR);
-        t3_v_re[j][p] <= sat_vv((t2_sum_re[j][p] + sum_t'(1 <<< (J_FR + 2))) >>> (J_FR + 3));
-        t3_v_im[j][p] <= sat_vv((t2_sum_im[j][p] + sum_t'(1 <<< (J_FR + 2))) >>> (J_FR + 3));
+        sum_t sum_re;
+        sum_t sum_im;
+        sum_re = '0;
+        sum_im = '0;
+        for (int t = 0; t < NT; t++) begin
+          sum_re = sum_re + sum_t'(t2_tap_re[j][p][t]);
+          sum_im = sum_im + sum_t'(t2_tap_im[j][p][t]);
+        end
+        t3_u[j][p].re <= sat_sym((sum_re + sum_t'(1 <<< (J_FR - 1))) >>> J_FR);
+        t3_u[j][p].im <= sat_sym((sum_im + sum_t'(1 <<< (J_FR - 1))) >>> J_FR);
+        t3_v_re[j][p] <= sat_vv((sum_re + sum_t'(1 <<< (J_FR + 2))) >>> (J_FR + 3));
+        t3_v_im[j][p] <= sat_vv((sum_im + sum_t'(1 <<< (J_FR + 2))) >>> (J_FR + 3));
       end
     end
   end
@@ -302,17 +350,17 @@ module osd_cpr
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  logic                                w_valid;
-  osd_tag_t                            w_tag;
-  logic                                w_mod16;
-  osd_sym_t [P-1:0][2-1:0]             w_u;
-  osd_sym_t [2-1:0][2-1:0]             w_pick_u;
-  osd_sym_t [2-1:0][2-1:0]             w_pick_s;
-  logic     [P-1:0][  1:0][15:0][12:0] w_bps;
-  logic     [P-1:0][  1:0][21:0]       w_vv_re;
-  logic     [P-1:0][  1:0][21:0]       w_vv_im;
-  logic     [P-1:0][  1:0][21:0]       w_vv_nre;
-  logic     [P-1:0][  1:0][21:0]       w_vv_nim;
+  logic                                  w_valid;
+  osd_tag_t                              w_tag;
+  logic                                  w_mod16;
+  osd_sym_t [P-1:0][ 2-1:0]              w_u;
+  osd_sym_t [2-1:0][ 2-1:0]              w_pick_u;
+  osd_sym_t [2-1:0][NT-1:0][2-1:0]       w_pick_s;
+  logic     [P-1:0][   1:0][ 15:0][12:0] w_bps;
+  logic     [P-1:0][   1:0][ 21:0]       w_vv_re;
+  logic     [P-1:0][   1:0][ 21:0]       w_vv_im;
+  logic     [P-1:0][   1:0][ 21:0]       w_vv_nre;
+  logic     [P-1:0][   1:0][ 21:0]       w_vv_nim;
 
   osd_cpr_window #(
       .CFG(CFG)
@@ -344,14 +392,14 @@ module osd_cpr
   // ---------------------------------------------------------------------------
   // Phase estimate and derotation
   // ---------------------------------------------------------------------------
-  logic                        d_valid;
-  osd_tag_t                    d_tag;
-  logic                        d_mod16;
-  osd_sym_t [P-1:0][1:0]       d_z;
-  logic     [P-1:0][1:0][11:0] d_cos;
-  logic     [P-1:0][1:0][11:0] d_sin;
-  osd_sym_t [  1:0][1:0]       d_pick_u;
-  osd_sym_t [  1:0][1:0]       d_pick_s;
+  logic                           d_valid;
+  osd_tag_t                       d_tag;
+  logic                           d_mod16;
+  osd_sym_t [P-1:0][   1:0]       d_z;
+  logic     [P-1:0][   1:0][11:0] d_cos;
+  logic     [P-1:0][   1:0][11:0] d_sin;
+  osd_sym_t [  1:0][   1:0]       d_pick_u;
+  osd_sym_t [  1:0][NT-1:0][ 1:0] d_pick_s;
 
   osd_cpr_phase #(
       .CFG(CFG)
@@ -386,7 +434,7 @@ module osd_cpr
   // Slip rule, references and output beat
   // ---------------------------------------------------------------------------
   osd_sym_t [1:0][1:0] o_pick_u;
-  osd_sym_t [1:0][1:0] o_pick_s;
+  osd_sym_t [1:0][NT-1:0][1:0] o_pick_s;
 
   osd_cpr_out #(
       .CFG       (CFG),
@@ -418,7 +466,7 @@ module osd_cpr
   logic g1_valid;
   err_t [2-1:0][2-1:0] g1_err_re;
   err_t [2-1:0][2-1:0] g1_err_im;
-  osd_sym_t [2-1:0][2-1:0] g1_sym;
+  osd_sym_t [2-1:0][NT-1:0][2-1:0] g1_sym;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,10 +490,10 @@ module osd_cpr
   // Tracker gradient products
   // ---------------------------------------------------------------------------
   logic g2_valid;
-  gprod_t [2-1:0][2-1:0][2-1:0] g2_rr;
-  gprod_t [2-1:0][2-1:0][2-1:0] g2_ii;
-  gprod_t [2-1:0][2-1:0][2-1:0] g2_ir;
-  gprod_t [2-1:0][2-1:0][2-1:0] g2_ri;
+  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_rr;
+  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ii;
+  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ir;
+  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ri;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,15 +503,17 @@ module osd_cpr
     end
   end
 
-  // Index order [pick][output p][input q]
+  // Index order [pick][tap][output p][input q]
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int q = 0; q < 2; q++) begin
-          g2_rr[i][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][q].re);
-          g2_ii[i][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][q].im);
-          g2_ir[i][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][q].re);
-          g2_ri[i][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][q].im);
+      for (int t = 0; t < NT; t++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int q = 0; q < 2; q++) begin
+            g2_rr[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].re);
+            g2_ii[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].im);
+            g2_ir[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].re);
+            g2_ri[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].im);
+          end
         end
       end
     end
@@ -481,12 +531,14 @@ module osd_cpr
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int q = 0; q < 2; q++) begin
-        g3_grad_re[p][q] <= grad_t'(g2_rr[0][p][q]) + grad_t'(g2_ii[0][p][q])
-                          + grad_t'(g2_rr[1][p][q]) + grad_t'(g2_ii[1][p][q]);
-        g3_grad_im[p][q] <= grad_t'(g2_ir[0][p][q]) - grad_t'(g2_ri[0][p][q])
-                          + grad_t'(g2_ir[1][p][q]) - grad_t'(g2_ri[1][p][q]);
+    for (int t = 0; t < NT; t++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          g3_grad_re[t][p][q] <= grad_t'(g2_rr[0][t][p][q]) + grad_t'(g2_ii[0][t][p][q])
+                               + grad_t'(g2_rr[1][t][p][q]) + grad_t'(g2_ii[1][t][p][q]);
+          g3_grad_im[t][p][q] <= grad_t'(g2_ir[0][t][p][q]) - grad_t'(g2_ri[0][t][p][q])
+                               + grad_t'(g2_ir[1][t][p][q]) - grad_t'(g2_ri[1][t][p][q]);
+        end
       end
     end
   end
@@ -495,9 +547,22 @@ module osd_cpr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  function automatic bit side_taps_zero();
+    for (int t = 0; t < NT; t++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          if (t != CENTRE && (jacc_re[t][p][q] != '0 || jacc_im[t][p][q] != '0)) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     assert (P == 2 || P == 4 || P == 8)
     else $fatal(1, "osd_cpr supports P of 2, 4 and 8");
+    assert (NT % 2 == 1 && CENTRE >= 1)
+    else $fatal(1, "osd_cpr needs an odd tracker of three taps or more");
   end
 
   a_in_clear_drop :
@@ -505,8 +570,19 @@ module osd_cpr
 
   a_trk_identity_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trk_reset |=> (jacc_re[0][0] == jacc_t'(1 <<< JACC_FR) && jacc_re[1][1] == jacc_t'(1 <<< JACC_FR)
-                   && jacc_re[0][1] == '0 && jacc_im[0][0] == '0));
+    trk_reset |=> (jacc_re[CENTRE][0][0] == jacc_t'(1 <<< JACC_FR)
+                   && jacc_re[CENTRE][1][1] == jacc_t'(1 <<< JACC_FR)
+                   && jacc_re[CENTRE][0][1] == '0 && jacc_re[CENTRE][1][0] == '0
+                   && jacc_im[CENTRE][0][1] == '0 && jacc_im[CENTRE][1][0] == '0
+                   && jacc_im[CENTRE][0][0] == '0 && jacc_im[CENTRE][1][1] == '0
+                   && side_taps_zero()));
+
+  a_trk_centre_real :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jacc_im[CENTRE][0][0] == '0 && jacc_im[CENTRE][1][1] == '0);
+
+  a_trk_hold_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl.clear |=> hold_sym == '0);
 
   a_window_taken :
   assert property (@(posedge clk) disable iff (!rst_n)

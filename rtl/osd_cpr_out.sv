@@ -24,20 +24,20 @@ module osd_cpr_out
     input logic [3:0] slip_pilots,
 
     // Derotated beat
-    input logic                            in_valid,
-    input osd_tag_t                        in_tag,
-    input logic                            in_mod16,
-    input osd_sym_t [CFG.p-1:0][1:0]       in_z,
-    input logic     [CFG.p-1:0][1:0][11:0] in_cos,
-    input logic     [CFG.p-1:0][1:0][11:0] in_sin,
-    input osd_sym_t [      1:0][1:0]       in_pick_u,
-    input osd_sym_t [      1:0][1:0]       in_pick_s,
+    input logic                                                       in_valid,
+    input osd_tag_t                                                   in_tag,
+    input logic                                                       in_mod16,
+    input osd_sym_t [CFG.p-1:0][                           1:0]       in_z,
+    input logic     [CFG.p-1:0][                           1:0][11:0] in_cos,
+    input logic     [CFG.p-1:0][                           1:0][11:0] in_sin,
+    input osd_sym_t [      1:0][                           1:0]       in_pick_u,
+    input osd_sym_t [      1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][ 1:0] in_pick_s,
 
     // Output beat, references and tracker operands
-    output cpr_beat_t            cpr_beat,
-    output dd_ref_t              dd_ref,
-    output osd_sym_t  [1:0][1:0] out_pick_u,
-    output osd_sym_t  [1:0][1:0] out_pick_s
+    output cpr_beat_t                                            cpr_beat,
+    output dd_ref_t                                              dd_ref,
+    output osd_sym_t  [1:0][                           1:0]      out_pick_u,
+    output osd_sym_t  [1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][1:0] out_pick_s
 );
 
   // ---------------------------------------------------------------------------
@@ -89,14 +89,14 @@ module osd_cpr_out
   // ---------------------------------------------------------------------------
   // Beat fields carried to the output
   // ---------------------------------------------------------------------------
-  logic                r1_valid;
-  logic                r2_valid;
-  osd_tag_t            r1_tag;
-  osd_tag_t            r2_tag;
-  osd_sym_t [1:0][1:0] r1_pick_u;
-  osd_sym_t [1:0][1:0] r1_pick_s;
-  osd_sym_t [1:0][1:0] r2_pick_u;
-  osd_sym_t [1:0][1:0] r2_pick_s;
+  logic                                                r1_valid;
+  logic                                                r2_valid;
+  osd_tag_t                                            r1_tag;
+  osd_tag_t                                            r2_tag;
+  osd_sym_t [1:0][                           1:0]      r1_pick_u;
+  osd_sym_t [1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][1:0] r1_pick_s;
+  osd_sym_t [1:0][                           1:0]      r2_pick_u;
+  osd_sym_t [1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][1:0] r2_pick_s;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,28 +17,28 @@ module osd_cpr_phase
     input logic         [4:0] ft_gain,
 
     // Window sums of the leaving beat
-    input logic                                    in_valid,
-    input osd_tag_t                                in_tag,
-    input logic                                    in_mod16,
-    input osd_sym_t [CFG.p-1:0][2-1:0]             in_u,
-    input osd_sym_t [    2-1:0][2-1:0]             in_pick_u,
-    input osd_sym_t [    2-1:0][2-1:0]             in_pick_s,
-    input logic     [CFG.p-1:0][  1:0][15:0][12:0] in_bps,
-    input logic     [CFG.p-1:0][  1:0][21:0]       in_vv_re,
-    input logic     [CFG.p-1:0][  1:0][21:0]       in_vv_im,
-    input logic     [CFG.p-1:0][  1:0][21:0]       in_vv_nre,
-    input logic     [CFG.p-1:0][  1:0][21:0]       in_vv_nim,
+    input logic                                            in_valid,
+    input osd_tag_t                                        in_tag,
+    input logic                                            in_mod16,
+    input osd_sym_t [CFG.p-1:0][       2-1:0]              in_u,
+    input osd_sym_t [    2-1:0][       2-1:0]              in_pick_u,
+    input osd_sym_t [    2-1:0][TRK_TAPS-1:0][2-1:0]       in_pick_s,
+    input logic     [CFG.p-1:0][         1:0][ 15:0][12:0] in_bps,
+    input logic     [CFG.p-1:0][         1:0][ 21:0]       in_vv_re,
+    input logic     [CFG.p-1:0][         1:0][ 21:0]       in_vv_im,
+    input logic     [CFG.p-1:0][         1:0][ 21:0]       in_vv_nre,
+    input logic     [CFG.p-1:0][         1:0][ 21:0]       in_vv_nim,
 
     // Derotated beat
-    output logic                               out_valid,
-    output osd_tag_t                           out_tag,
-    output logic                               out_mod16,
-    output osd_sym_t    [CFG.p-1:0][1:0]       out_z,
-    output logic        [CFG.p-1:0][1:0][11:0] out_cos,
-    output logic        [CFG.p-1:0][1:0][11:0] out_sin,
-    output osd_sym_t    [      1:0][1:0]       out_pick_u,
-    output osd_sym_t    [      1:0][1:0]       out_pick_s,
-    output logic signed [NCO_W-1:0]            ft_word
+    output logic                                        out_valid,
+    output osd_tag_t                                    out_tag,
+    output logic                                        out_mod16,
+    output osd_sym_t    [CFG.p-1:0][         1:0]       out_z,
+    output logic        [CFG.p-1:0][         1:0][11:0] out_cos,
+    output logic        [CFG.p-1:0][         1:0][11:0] out_sin,
+    output osd_sym_t    [      1:0][         1:0]       out_pick_u,
+    output osd_sym_t    [      1:0][TRK_TAPS-1:0][ 1:0] out_pick_s,
+    output logic signed [NCO_W-1:0]                     ft_word
 );
 
   // ---------------------------------------------------------------------------
@@ -101,11 +101,11 @@ module osd_cpr_phase
 
   localparam int unsigned NCARRY = 10;
 
-  logic                                  cv      [NCARRY];
-  beat_info_t [NCARRY-1:0]               cinfo;
-  osd_sym_t   [NCARRY-1:0][P-1:0][2-1:0] cu;
-  osd_sym_t   [NCARRY-1:0][2-1:0][2-1:0] cpick_u;
-  osd_sym_t   [NCARRY-1:0][2-1:0][2-1:0] cpick_s;
+  logic                                                cv      [NCARRY];
+  beat_info_t [NCARRY-1:0]                             cinfo;
+  osd_sym_t   [NCARRY-1:0][P-1:0][       2-1:0]        cu;
+  osd_sym_t   [NCARRY-1:0][2-1:0][       2-1:0]        cpick_u;
+  osd_sym_t   [NCARRY-1:0][2-1:0][TRK_TAPS-1:0][2-1:0] cpick_s;
 
   // cv[s] and the carried fields hold the beat of stage 12 + s
   always_ff @(posedge clk or negedge rst_n) begin

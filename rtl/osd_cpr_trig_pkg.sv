@@ -8,6 +8,7 @@ package osd_cpr_trig_pkg;
   localparam int unsigned TRIG_SIZE = 1024;
   localparam int unsigned BPS_PHASES = 16;
   localparam int unsigned CORDIC_ITER = 10;
+  localparam int unsigned TRK_TAPS = 3;
 
   // cos(2 pi (i + 0.5) / 1024), 10 fraction bits
   localparam logic signed [11:0] COS[1024] = '{

@@ -12,7 +12,7 @@ module osd_cpr_window
     input logic rst_n,
     input logic clear,
 
-    // Tracker output beat
+    // Tracker output beat, one symbol behind the input beat
     input logic                             in_valid,
     input osd_tag_t                         in_tag,
     input logic                             in_mod16,
@@ -23,17 +23,17 @@ module osd_cpr_window
     input logic     [CFG.p-1:0][  1:0][7:0] in_v_im,
 
     // Window sums of the beat L beats back
-    output logic                                    out_valid,
-    output osd_tag_t                                out_tag,
-    output logic                                    out_mod16,
-    output osd_sym_t [CFG.p-1:0][2-1:0]             out_u,
-    output osd_sym_t [    2-1:0][2-1:0]             out_pick_u,
-    output osd_sym_t [    2-1:0][2-1:0]             out_pick_s,
-    output logic     [CFG.p-1:0][  1:0][15:0][12:0] out_bps,
-    output logic     [CFG.p-1:0][  1:0][21:0]       out_vv_re,
-    output logic     [CFG.p-1:0][  1:0][21:0]       out_vv_im,
-    output logic     [CFG.p-1:0][  1:0][21:0]       out_vv_nre,
-    output logic     [CFG.p-1:0][  1:0][21:0]       out_vv_nim
+    output logic                                            out_valid,
+    output osd_tag_t                                        out_tag,
+    output logic                                            out_mod16,
+    output osd_sym_t [CFG.p-1:0][       2-1:0]              out_u,
+    output osd_sym_t [    2-1:0][       2-1:0]              out_pick_u,
+    output osd_sym_t [    2-1:0][TRK_TAPS-1:0][2-1:0]       out_pick_s,
+    output logic     [CFG.p-1:0][         1:0][ 15:0][12:0] out_bps,
+    output logic     [CFG.p-1:0][         1:0][ 21:0]       out_vv_re,
+    output logic     [CFG.p-1:0][         1:0][ 21:0]       out_vv_im,
+    output logic     [CFG.p-1:0][         1:0][ 21:0]       out_vv_nre,
+    output logic     [CFG.p-1:0][         1:0][ 21:0]       out_vv_nim
 );
 
   // ---------------------------------------------------------------------------
@@ -346,25 +346,39 @@ module osd_cpr_window
   // ---------------------------------------------------------------------------
   // Window ends of the leaving beat
   // ---------------------------------------------------------------------------
-  logic                                 w1_valid;
-  osd_tag_t                             w1_tag;
-  logic                                 w1_mod16;
-  osd_sym_t [     P-1:0][2-1:0]         w1_u;
-  osd_sym_t [     2-1:0][2-1:0]         w1_pick_u;
-  osd_sym_t [     2-1:0][2-1:0]         w1_pick_s;
-  cb_t      [     P-1:0][2-1:0][NK-1:0] w1_bps_hi;
-  cb_t      [     P-1:0][2-1:0][NK-1:0] w1_bps_lo;
-  cv_t      [     P-1:0][2-1:0]         w1_vv_re_hi;
-  cv_t      [     P-1:0][2-1:0]         w1_vv_re_lo;
-  cv_t      [     P-1:0][2-1:0]         w1_vv_im_hi;
-  cv_t      [     P-1:0][2-1:0]         w1_vv_im_lo;
-  logic     [       4:0]                win_hi;
-  logic     [       4:0]                win_lo;
-  logic     [PICK_W-1:0]                pick0;
+  localparam int unsigned CENTRE = (TRK_TAPS - 1) / 2;
+
+  logic                                            w1_valid;
+  osd_tag_t                                        w1_tag;
+  logic                                            w1_mod16;
+  osd_sym_t [         P-1:0][       2-1:0]         w1_u;
+  osd_sym_t [         2-1:0][       2-1:0]         w1_pick_u;
+  osd_sym_t [         2-1:0][TRK_TAPS-1:0][ 2-1:0] w1_pick_s;
+  osd_sym_t [P+2*CENTRE-1:0][       2-1:0]         line_sym_ext;
+  osd_sym_t [  P+CENTRE-1:0][       2-1:0]         line_u_ext;
+  cb_t      [         P-1:0][       2-1:0][NK-1:0] w1_bps_hi;
+  cb_t      [         P-1:0][       2-1:0][NK-1:0] w1_bps_lo;
+  cv_t      [         P-1:0][       2-1:0]         w1_vv_re_hi;
+  cv_t      [         P-1:0][       2-1:0]         w1_vv_re_lo;
+  cv_t      [         P-1:0][       2-1:0]         w1_vv_im_hi;
+  cv_t      [         P-1:0][       2-1:0]         w1_vv_im_lo;
+  logic     [           4:0]                       win_hi;
+  logic     [           4:0]                       win_lo;
+  logic     [    PICK_W-1:0]                       pick0;
 
   assign win_hi = 5'((line_info[0].window - 6'd1) >> 1);
   assign win_lo = 5'(line_info[0].window >> 1);
   assign pick0  = (P > 2) ? PICK_W'(line_info[0].tag.beat_idx) : '0;
+
+  // Entry e of the leaving beat and its successor is symbol bP - CENTRE + e
+  always_comb begin
+    for (int e = 0; e < P; e++) begin
+      line_sym_ext[e] = line_sym[0][e];
+      line_u_ext[e]   = line_u[0][e];
+    end
+    for (int e = 0; e < 2 * CENTRE; e++) line_sym_ext[P+e] = line_sym[1][e];
+    for (int e = 0; e < CENTRE; e++) line_u_ext[P+e] = line_u[1][e];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,18 +391,20 @@ module osd_cpr_window
   always_ff @(posedge clk) begin
     w1_tag   <= line_info[0].tag;
     w1_mod16 <= line_info[0].mod16;
-    w1_u     <= line_u[0];
+    for (int j = 0; j < P; j++) w1_u[j] <= line_u_ext[j+CENTRE];
     for (int i = 0; i < 2; i++) begin
       for (int p = 0; p < 2; p++) begin
-        w1_pick_u[i][p] <= line_u[0][int'(pick0)+i*(P/2)][p];
-        w1_pick_s[i][p] <= line_sym[0][int'(pick0)+i*(P/2)][p];
+        w1_pick_u[i][p] <= line_u_ext[int'(pick0)+i*(P/2)+CENTRE][p];
+        for (int t = 0; t < TRK_TAPS; t++) begin
+          w1_pick_s[i][t][p] <= line_sym_ext[int'(pick0)+i*(P/2)+t][p];
+        end
       end
     end
     for (int j = 0; j < P; j++) begin
       logic [IDX_W-1:0] idx_hi;
       logic [IDX_W-1:0] idx_lo;
-      idx_hi = IDX_W'(BASE + j) + IDX_W'(win_hi);
-      idx_lo = IDX_W'(BASE + j - 1) - IDX_W'(win_lo);
+      idx_hi = IDX_W'(BASE + CENTRE + j) + IDX_W'(win_hi);
+      idx_lo = IDX_W'(BASE + CENTRE + j - 1) - IDX_W'(win_lo);
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < NK; k++) begin
           w1_bps_hi[j][p][k] <= hist_bps[idx_hi][p][k];
@@ -437,9 +453,9 @@ module osd_cpr_window
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (LOOK * P >= 15)
-    else $fatal(1, "lookahead shorter than the widest window");
-    assert (BASE >= 17)
+    assert (LOOK * P >= 15 + CENTRE)
+    else $fatal(1, "lookahead shorter than the widest window behind the tracker");
+    assert (BASE + CENTRE >= 17)
     else $fatal(1, "history shorter than the widest window");
   end
 

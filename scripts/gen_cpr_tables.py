@@ -52,6 +52,7 @@ def main():
         "  localparam int unsigned TRIG_SIZE  = 1024;",
         "  localparam int unsigned BPS_PHASES = 16;",
         "  localparam int unsigned CORDIC_ITER = 10;",
+        "  localparam int unsigned TRK_TAPS = 3;",
         "",
         "  // cos(2 pi (i + 0.5) / 1024), 10 fraction bits",
         table("COS", 12, cos_table),

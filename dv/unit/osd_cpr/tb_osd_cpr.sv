@@ -12,6 +12,7 @@ module tb_osd_cpr;
   localparam osd_cfg_t CFG = '{nsc: 1, p: `TB_CPR_P, ntaps: 7, slot_cycles: 16, lead: 4};
   localparam int P = CFG.p;
   localparam int LOOK = (15 + P - 1) / P;
+  localparam int NT = 3;
   localparam int LOGP = $clog2(P);
   localparam int LAT = 24;
   localparam int WATCHDOG = 400000;
@@ -69,8 +70,7 @@ module tb_osd_cpr;
     osd_tag_t tag;
     bit       mod16;
     int       window;
-    cplx_t    s[P][2];
-    cplx_t    u[P][2];
+    int       n0;
   } line_t;
 
   typedef struct {
@@ -79,7 +79,7 @@ module tb_osd_cpr;
     bit       mod16;
     cplx_t    u[P][2];
     cplx_t    pick_u[2][2];
-    cplx_t    pick_s[2][2];
+    cplx_t    pick_s[2][NT][2];
     int       psi[P][2];
     bit       init;
     int       dsum[P][2];
@@ -123,10 +123,13 @@ module tb_osd_cpr;
     int      bps_s           [  16];
     int      atan_t          [  10];
 
-    int      jacc_re         [   2] [2];
-    int      jacc_im         [   2] [2];
-    int      j16_re          [   2] [2];
-    int      j16_im          [   2] [2];
+    int      jacc_re         [  NT] [2] [2];
+    int      jacc_im         [  NT] [2] [2];
+    int      j16_re          [  NT] [2] [2];
+    int      j16_im          [  NT] [2] [2];
+    cplx_t   s_map[int]             [2];
+    cplx_t   u_map[int]             [2];
+    int      in_count;
     bit      cfg_taken;
     bit      cfg_epoch_last;
     bit      cfg_mod16;
@@ -135,7 +138,6 @@ module tb_osd_cpr;
     int      cfg_ft_gain;
     prefix_t base;
     prefix_t hist[int];
-    int      sym_count;
     line_t   line            [   $];
     bit      init_pending;
     int      psi_last        [   2];
@@ -193,14 +195,25 @@ module tb_osd_cpr;
     endfunction
 
     function void reset_tracker();
-      for (int p = 0; p < 2; p++) begin
-        for (int q = 0; q < 2; q++) begin
-          jacc_re[p][q] = (p == q) ? (1 << 17) : 0;
-          jacc_im[p][q] = 0;
-          j16_re[p][q]  = (p == q) ? (1 << 14) : 0;
-          j16_im[p][q]  = 0;
+      for (int t = 0; t < NT; t++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int q = 0; q < 2; q++) begin
+            jacc_re[t][p][q] = (t == 1 && p == q) ? (1 << 17) : 0;
+            jacc_im[t][p][q] = 0;
+            j16_re[t][p][q]  = (t == 1 && p == q) ? (1 << 14) : 0;
+            j16_im[t][p][q]  = 0;
+          end
         end
       end
+    endfunction
+
+    // Input symbol n, zero before the stream
+    function cplx_t s_at(int n, int q);
+      cplx_t zero;
+      zero.re = 0;
+      zero.im = 0;
+      if (s_map.exists(n)) return s_map[n][q];
+      return zero;
     endfunction
 
     function void reset();
@@ -222,7 +235,9 @@ module tb_osd_cpr;
         sync_quad[p] = 0;
       end
       hist.delete();
-      sym_count = 0;
+      s_map.delete();
+      u_map.delete();
+      in_count = 0;
       line.delete();
       init_pending = 1;
       ft = 0;
@@ -232,7 +247,7 @@ module tb_osd_cpr;
 
     function prefix_t prefix_at(int n);
       prefix_t zero;
-      if (n >= 0 && hist.exists(n)) return hist[n];
+      if (hist.exists(n)) return hist[n];
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < 16; k++) zero.cb[p][k] = 0;
         zero.cvr[p] = 0;
@@ -307,32 +322,39 @@ module tb_osd_cpr;
       nb.tag = in.tag;
       nb.mod16 = cfg_mod16;
       nb.window = cfg_window;
+      nb.n0 = in_count;
       for (int j = 0; j < P; j++) begin
-        nb.s[j][0] = in.x[j];
-        nb.s[j][1] = in.y[j];
+        s_map[in_count+j][0] = in.x[j];
+        s_map[in_count+j][1] = in.y[j];
+        if (s_map.exists(in_count + j - 200)) s_map.delete(in_count + j - 200);
       end
 
-      // Tracker and per-symbol terms
-      for (int j = 0; j < P; j++) begin
+      // Tracker one symbol behind the beat, then the terms and the prefix
+      for (int n = in_count - 1; n < in_count + P - 1; n++) begin
         prefix_t pre;
         for (int p = 0; p < 2; p++) begin
           longint tre, tim;
-          cplx_t v;
+          cplx_t u, v;
           longint wre, wim, gre, gim;
           tre = 0;
           tim = 0;
-          for (int q = 0; q < 2; q++) begin
-            tre += longint'(j16_re[p][q]) * nb.s[j][q].re - longint'(j16_im[p][q]) * nb.s[j][q].im;
-            tim += longint'(j16_re[p][q]) * nb.s[j][q].im + longint'(j16_im[p][q]) * nb.s[j][q].re;
+          for (int t = 0; t < NT; t++) begin
+            for (int q = 0; q < 2; q++) begin
+              cplx_t x;
+              x = s_at(n + t - 1, q);
+              tre += longint'(j16_re[t][p][q]) * x.re - longint'(j16_im[t][p][q]) * x.im;
+              tim += longint'(j16_re[t][p][q]) * x.im + longint'(j16_im[t][p][q]) * x.re;
+            end
           end
-          nb.u[j][p].re = sat((tre + 8192) >>> 14, 12);
-          nb.u[j][p].im = sat((tim + 8192) >>> 14, 12);
+          u.re = sat((tre + 8192) >>> 14, 12);
+          u.im = sat((tim + 8192) >>> 14, 12);
+          u_map[n][p] = u;
           v.re = sat((tre + 65536) >>> 17, 8);
           v.im = sat((tim + 65536) >>> 17, 8);
           for (int k = 0; k < 16; k++) begin
             int a, b;
-            a = (nb.u[j][p].re * bps_c[k] + nb.u[j][p].im * bps_s[k] + 512) >>> 10;
-            b = (nb.u[j][p].im * bps_c[k] - nb.u[j][p].re * bps_s[k] + 512) >>> 10;
+            a = (u.re * bps_c[k] + u.im * bps_s[k] + 512) >>> 10;
+            b = (u.im * bps_c[k] - u.re * bps_s[k] + 512) >>> 10;
             base.cb[p][k] = (base.cb[p][k] + level_dist(a) + level_dist(b)) & 13'h1fff;
           end
           wre = (v.re * v.re - v.im * v.im + 32) >>> 6;
@@ -343,10 +365,11 @@ module tb_osd_cpr;
           base.cvi[p] = wrap_signed(base.cvi[p] + gim, 22);
         end
         pre = base;
-        hist[sym_count] = pre;
-        if (hist.exists(sym_count - 200)) hist.delete(sym_count - 200);
-        sym_count++;
+        hist[n] = pre;
+        if (hist.exists(n - 200)) hist.delete(n - 200);
+        if (u_map.exists(n - 200)) u_map.delete(n - 200);
       end
+      in_count += P;
       line.push_back(nb);
       if (line.size() > LOOK + 1) void'(line.pop_front());
       if (line.size() == LOOK + 1) make_job(c);
@@ -360,15 +383,16 @@ module tb_osd_cpr;
       jb.t = c;
       jb.tag = ob.tag;
       jb.mod16 = ob.mod16;
-      jb.u = ob.u;
       hi = (ob.window - 1) >> 1;
       lo = ob.window >> 1;
-      n0 = sym_count - (LOOK + 1) * P;
+      n0 = ob.n0;
+      for (int j = 0; j < P; j++) jb.u[j] = u_map[n0+j];
       pick0 = (P > 2) ? int'(ob.tag.beat_idx) % (P / 2) : 0;
       for (int i = 0; i < 2; i++) begin
         for (int p = 0; p < 2; p++) begin
-          jb.pick_u[i][p] = ob.u[pick0+i*(P/2)][p];
-          jb.pick_s[i][p] = ob.s[pick0+i*(P/2)][p];
+          jb.pick_u[i][p] = u_map[n0+pick0+i*(P/2)][p];
+          for (int t = 0; t < NT; t++)
+          jb.pick_s[i][t][p] = s_at(n0 + pick0 + i * (P / 2) + t - 1, p);
         end
       end
       for (int j = 0; j < P; j++) begin
@@ -571,17 +595,21 @@ module tb_osd_cpr;
       expq.push_back(e);
     endfunction
 
-    function void grad(input job_t jb, output longint gre[2][2], output longint gim[2][2]);
-      for (int p = 0; p < 2; p++) begin
-        for (int q = 0; q < 2; q++) begin
-          gre[p][q] = 0;
-          gim[p][q] = 0;
-          for (int i = 0; i < 2; i++) begin
-            longint er, ei;
-            er = jb.ref_rot[i][p].re - jb.pick_u[i][p].re;
-            ei = jb.ref_rot[i][p].im - jb.pick_u[i][p].im;
-            gre[p][q] += er * jb.pick_s[i][q].re + ei * jb.pick_s[i][q].im;
-            gim[p][q] += ei * jb.pick_s[i][q].re - er * jb.pick_s[i][q].im;
+    function void grad(input job_t jb, output longint gre[NT][2][2], output longint gim[NT][2][2]);
+      for (int t = 0; t < NT; t++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int q = 0; q < 2; q++) begin
+            gre[t][p][q] = 0;
+            gim[t][p][q] = 0;
+            for (int i = 0; i < 2; i++) begin
+              longint er, ei;
+              cplx_t x;
+              er = jb.ref_rot[i][p].re - jb.pick_u[i][p].re;
+              ei = jb.ref_rot[i][p].im - jb.pick_u[i][p].im;
+              x  = jb.pick_s[i][t][q];
+              gre[t][p][q] += er * x.re + ei * x.im;
+              gim[t][p][q] += ei * x.re - er * x.im;
+            end
           end
         end
       end
@@ -592,7 +620,7 @@ module tb_osd_cpr;
       bit adapt;
       bit upd;
       int trk_step;
-      longint gre[2][2], gim[2][2];
+      longint gre[NT][2][2], gim[NT][2][2];
       trk_step = cfg_trk_step;
       adapt = (in.state == LOCK_SYNC || in.state == LOCK_TRACK);
       upd = 0;
@@ -617,13 +645,16 @@ module tb_osd_cpr;
 
       if (in.valid && !in.clear) enter(c, in);
 
-      for (int p = 0; p < 2; p++) begin
-        for (int q = 0; q < 2; q++) begin
-          j16_re[p][q] = sat((longint'(jacc_re[p][q]) + 4) >>> 3, 16);
-          j16_im[p][q] = sat((longint'(jacc_im[p][q]) + 4) >>> 3, 16);
-          if (upd) begin
-            jacc_re[p][q] = sat(jacc_re[p][q] + (gre[p][q] >>> trk_step), 24);
-            if (p != q) jacc_im[p][q] = sat(jacc_im[p][q] + (gim[p][q] >>> trk_step), 24);
+      for (int t = 0; t < NT; t++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int q = 0; q < 2; q++) begin
+            j16_re[t][p][q] = sat((longint'(jacc_re[t][p][q]) + 4) >>> 3, 16);
+            j16_im[t][p][q] = sat((longint'(jacc_im[t][p][q]) + 4) >>> 3, 16);
+            if (upd) begin
+              jacc_re[t][p][q] = sat(jacc_re[t][p][q] + (gre[t][p][q] >>> trk_step), 24);
+              if (t != 1 || p != q)
+                jacc_im[t][p][q] = sat(jacc_im[t][p][q] + (gim[t][p][q] >>> trk_step), 24);
+            end
           end
         end
       end
@@ -656,9 +687,16 @@ module tb_osd_cpr;
     real pn_sigma;
     real mix;
     real noise;
-    bit  mod16;
-    bit  pilots_on;
-    int  seed;
+    bit mod16;
+    bit pilots_on;
+    int seed;
+
+    // Symbol-spaced crosstalk, taps d = -1, 0, +1 as xt[d + 1][p][q]
+    bit xt_on;
+    bit xt_primed;
+    real xt[3][2][2];
+    real tx_re[3][2];
+    real tx_im[3][2];
 
     function new(int s);
       seed = s;
@@ -689,19 +727,58 @@ module tb_osd_cpr;
       endcase
     endfunction
 
-    function void symbol(int n, output cplx_t x, output cplx_t y);
-      real tr[2], ti[2], mr[2], mi[2], c, s;
+    function void transmit(int n, output real tr[2], output real ti[2]);
       for (int p = 0; p < 2; p++) begin
         tr[p] = level();
         ti[p] = level();
       end
-      if (pilots_on && n >= 64 && n % 32 == 0) begin
+      if (pilots_on && n >= 64 && n < SF_SYMBOLS && n % 32 == 0) begin
         logic [1:0] code[2];
         code[0] = osd_frame_pkg::PILOT_X[(n-64)/32];
         code[1] = osd_frame_pkg::PILOT_Y[(n-64)/32];
         for (int p = 0; p < 2; p++) begin
           tr[p] = code[p][1] ? -384.0 : 384.0;
           ti[p] = code[p][0] ? -384.0 : 384.0;
+        end
+      end
+    endfunction
+
+    function void symbol(int n, output cplx_t x, output cplx_t y);
+      real tr[2], ti[2], mr[2], mi[2], c, s;
+      if (!xt_on) begin
+        transmit(n, tr, ti);
+      end else begin
+        real nr[2], ni[2];
+        if (!xt_primed) begin
+          for (int p = 0; p < 2; p++) begin
+            tx_re[1][p] = 0.0;
+            tx_im[1][p] = 0.0;
+          end
+          transmit(n, nr, ni);
+          for (int p = 0; p < 2; p++) begin
+            tx_re[2][p] = nr[p];
+            tx_im[2][p] = ni[p];
+          end
+          xt_primed = 1'b1;
+        end
+        transmit(n + 1, nr, ni);
+        for (int p = 0; p < 2; p++) begin
+          tx_re[0][p] = tx_re[1][p];
+          tx_im[0][p] = tx_im[1][p];
+          tx_re[1][p] = tx_re[2][p];
+          tx_im[1][p] = tx_im[2][p];
+          tx_re[2][p] = nr[p];
+          tx_im[2][p] = ni[p];
+        end
+        for (int p = 0; p < 2; p++) begin
+          tr[p] = 0.0;
+          ti[p] = 0.0;
+          for (int d = 0; d < 3; d++) begin
+            for (int q = 0; q < 2; q++) begin
+              tr[p] += xt[d][p][q] * tx_re[d][q];
+              ti[p] += xt[d][p][q] * tx_im[d][q];
+            end
+          end
         end
       end
       mr[0] = $cos(mix) * tr[0] - $sin(mix) * tr[1];
@@ -748,6 +825,10 @@ module tb_osd_cpr;
   real       evm_err;
   real       evm_ref;
   int        evm_count;
+  real       lane_err       [P];
+  real       lane_ref       [P];
+  int        tap_checks;
+  bit        identity_due;
 
   function automatic void fail(string msg);
     errors++;
@@ -757,13 +838,67 @@ module tb_osd_cpr;
 
   // Error vector of the output against the nearest point of the channel's
   // modulation, a check of the recovery itself rather than of bit-exactness
-  function automatic void accumulate_evm(int re, int im);
+  function automatic void accumulate_evm(int re, int im, int lane);
     int dre, dim;
+    real e, r;
     dre = cpr_model::decide(re, chan.mod16);
     dim = cpr_model::decide(im, chan.mod16);
-    evm_err += real'((re - dre) * (re - dre) + (im - dim) * (im - dim));
-    evm_ref += real'(dre * dre + dim * dim);
+    e   = real'((re - dre) * (re - dre) + (im - dim) * (im - dim));
+    r   = real'(dre * dre + dim * dim);
+    evm_err += e;
+    evm_ref += r;
     evm_count++;
+    lane_err[lane] += e;
+    lane_ref[lane] += r;
+  endfunction
+
+  function automatic real lane_evm_db(int first, int last);
+    real e, r;
+    e = 1.0;
+    r = 1.0;
+    for (int j = first; j <= last; j++) begin
+      e += lane_err[j];
+      r += lane_ref[j];
+    end
+    return 10.0 * $log10(e / r);
+  endfunction
+
+  // White-box check of the tracker accumulators against the model
+  function automatic void check_taps();
+    for (int t = 0; t < 3; t++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          if (int'(u_dut.jacc_re[t][p][q]) != model.jacc_re[t][p][q]
+              || int'(u_dut.jacc_im[t][p][q]) != model.jacc_im[t][p][q])
+            fail($sformatf(
+                 "tap %0d [%0d][%0d] (%0d,%0d), expected (%0d,%0d)",
+                 t - 1,
+                 p,
+                 q,
+                 int'(u_dut.jacc_re[t][p][q]),
+                 int'(u_dut.jacc_im[t][p][q]),
+                 model.jacc_re[t][p][q],
+                 model.jacc_im[t][p][q]
+                 ));
+        end
+      end
+    end
+    tap_checks++;
+  endfunction
+
+  // Identity taps, checked on the DUT without the model
+  function automatic void check_identity(string when);
+    for (int t = 0; t < 3; t++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          int want;
+          want = (t == 1 && p == q) ? (1 << 17) : 0;
+          if (int'(u_dut.jacc_re[t][p][q]) != want || int'(u_dut.jacc_im[t][p][q]) != 0
+              || int'(u_dut.jtap_re[t][p][q]) != (want >>> 3) || int'(u_dut.jtap_im[t][p][q]) != 0)
+            fail($sformatf("tap %0d [%0d][%0d] not at identity %s", t - 1, p, q, when));
+        end
+      end
+    end
   endfunction
 
   // Compare the DUT outputs of this cycle with the model
@@ -788,8 +923,8 @@ module tb_osd_cpr;
       e = model.expq.pop_front();
       beats_out++;
       for (int j = 0; j < P; j++) begin
-        accumulate_evm(int'(cpr_beat.x[j].re), int'(cpr_beat.x[j].im));
-        accumulate_evm(int'(cpr_beat.y[j].re), int'(cpr_beat.y[j].im));
+        accumulate_evm(int'(cpr_beat.x[j].re), int'(cpr_beat.x[j].im), j);
+        accumulate_evm(int'(cpr_beat.y[j].re), int'(cpr_beat.y[j].im), j);
       end
       if (cpr_beat.tag !== e.tag) fail("cpr_beat tag");
       if (dd_ref.tag !== e.tag) fail("dd_ref tag");
@@ -850,7 +985,14 @@ module tb_osd_cpr;
   // ---------------------------------------------------------------------------
   task automatic drive_cycle(bit want_beat);
     @(negedge clk);
-    if (rst_n) check_outputs();
+    if (identity_due && !cur.cma_entry) begin
+      check_identity("after cma_entry");
+      identity_due = 1'b0;
+    end
+    if (rst_n) begin
+      check_outputs();
+      check_taps();
+    end
     cur.valid = 1'b0;
     if (want_beat && rst_n && ($urandom_range(0, 99) >= gap_prob)) cur.valid = 1'b1;
     if (cur.valid) begin
@@ -898,6 +1040,10 @@ module tb_osd_cpr;
         evm_err   = 0.0;
         evm_ref   = 0.0;
         evm_count = 0;
+        for (int j = 0; j < P; j++) begin
+          lane_err[j] = 0.0;
+          lane_ref[j] = 0.0;
+        end
       end
       if ($urandom_range(0, 999) < 3) begin
         int len;
@@ -926,6 +1072,58 @@ module tb_osd_cpr;
     epoch = !epoch;
   endtask
 
+  // The tracker must converge to about the negated side taps of the channel,
+  // and the symbols at the beat edges must be as clean as those inside.
+  task automatic xt_phase();
+    real saved_mix;
+    real want[3][2][2];
+    real got, evm_edge, evm_inner;
+    saved_mix  = chan.mix;
+    chan.mix   = 0.0;
+    chan.noise = 10.0;
+    for (int d = 0; d < 3; d++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) chan.xt[d][p][q] = (d == 1 && p == q) ? 1.0 : 0.0;
+      end
+    end
+    chan.xt[0][0][1] = 0.14;
+    chan.xt[2][0][1] = -0.10;
+    chan.xt[0][1][0] = -0.08;
+    chan.xt[2][1][0] = 0.12;
+    chan.xt[0][0][0] = 0.06;
+    chan.xt[2][1][1] = -0.05;
+    chan.xt_primed = 1'b0;
+    chan.xt_on = 1'b1;
+    gap_prob = 20;
+    set_cfg(1'b0, 16, 8, 8);
+    run_beats(3000, -20.0);
+    for (int d = 0; d < 3; d += 2) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          got = real'(int'(u_dut.jacc_re[d][p][q])) / 131072.0;
+          if ((got + chan.xt[d][p][q]) > 0.04 || (got + chan.xt[d][p][q]) < -0.04)
+            fail($sformatf(
+                 "side tap %0d [%0d][%0d] %0.3f, expected about %0.3f",
+                 d - 1,
+                 p,
+                 q,
+                 got,
+                 -chan.xt[d][p][q]
+                 ));
+        end
+      end
+    end
+    evm_edge = (P > 2) ? 10.0 * $log10((lane_err[0] + lane_err[P-1] + 1.0) /
+                                       (lane_ref[0] + lane_ref[P-1] + 1.0)) : lane_evm_db(0, P - 1);
+    evm_inner = (P > 2) ? lane_evm_db(1, P - 2) : evm_edge;
+    $display("  EVM at the beat edges %0.1f dB, inside %0.1f dB", evm_edge, evm_inner);
+    if (evm_edge > evm_inner + 1.0) fail("beat-edge symbols worse than the others");
+    chan.xt_on = 1'b0;
+    chan.mix   = saved_mix;
+    chan.noise = 12.0;
+    gap_prob   = 8;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
@@ -946,6 +1144,8 @@ module tb_osd_cpr;
     chan.pilots_on = 1'b1;
     cycle = 0;
     errors = 0;
+    tap_checks = 0;
+    identity_due = 1'b0;
     beats_in = 0;
     beats_out = 0;
     gap_prob = 8;
@@ -971,6 +1171,7 @@ module tb_osd_cpr;
     sync = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
+    check_identity("in reset");
     rst_n = 1'b1;
 
     // QPSK, widest window, tracker and frequency loop adapting
@@ -995,11 +1196,16 @@ module tb_osd_cpr;
     chan.noise = 12.0;
     run_beats(1500, -20.0);
 
+    // Known three-tap crosstalk, gaps split the beats that the side taps span
+    $display("phase 3b: three-tap crosstalk");
+    xt_phase();
+
     // Entry to CMA in mid-traffic, no adaptation for a while
     $display("phase 4: cma_entry in mid-traffic");
     cur.cma_entry = 1'b1;
     cur.state = LOCK_CMA;
     framed = 0;
+    identity_due = 1'b1;
     drive_cycle(1'b1);
     run_beats(300);
     cur.state = LOCK_SYNC;
@@ -1107,8 +1313,9 @@ module tb_osd_cpr;
 
     repeat (LAT + 30) drive_cycle(1'b0);
 
-    $display("beats in %0d, out %0d, ft checks %0d, long gaps %0d, unwrap checks %0d", beats_in,
-             beats_out, ft_checks, long_gaps, model.unwrap_checks);
+    $display(
+        "beats in %0d, out %0d, ft checks %0d, tap checks %0d, long gaps %0d, unwrap checks %0d",
+        beats_in, beats_out, ft_checks, tap_checks, long_gaps, model.unwrap_checks);
     if (beats_out < beats_in / 2) fail("too few output beats");
     if (long_gaps == 0) fail("no long gap was driven");
     if (errors != 0) $fatal(1, "%0d errors", errors);
