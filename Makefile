@@ -11,13 +11,22 @@ RTL_F        := rtl/osd.f
 RTL_SRC      := $(shell cat $(RTL_F)) rtl/osd_types.svh
 
 VERILATOR    ?= verilator
+COV_FLAGS    := --coverage-line --coverage-user
 VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
-                --x-assign unique --x-initial unique -O2 \
+                --x-assign unique --x-initial unique -O2 $(COV_FLAGS) \
                 -CFLAGS -O2 --build-jobs $(JOBS)
+
+# Verilator's generated makefiles compile through ccache where it is
+# installed, which makes the mutant builds and rebuilds of one unit cheap
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top cases frames $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top coverage cases frames \
+        $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -97,6 +106,22 @@ test-top:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS)
 
 test: test-unit test-py test-top
+
+# -----------------------------------------------------------------------------
+# Coverage of the RTL, from the instrumented unit and top-level runs
+# -----------------------------------------------------------------------------
+# Every unit and top-level build carries line and cover-point counters, so
+# this target only merges what make test left behind. No data is a failure.
+COV_DIR      := $(BUILD)/coverage
+COV_DATA      = $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/*.dat)
+
+coverage:
+	mkdir -p $(COV_DIR)
+	test -n "$(COV_DATA)" || { echo "coverage: no data, run make test first"; exit 1; }
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv \
+	  $(COV_DIR)/report.txt
 
 # Unit builds four at a time with two compile jobs each, then the
 # top-level builds with every core
