@@ -12,9 +12,12 @@ RTL_SRC      := $(shell cat $(RTL_F)) rtl/osd_types.svh
 
 VERILATOR    ?= verilator
 COV_FLAGS    := --coverage-line --coverage-user
+# Unit runs take seconds and their builds minutes, so the C++ is compiled
+# without optimization. The mutant runs use the same flags, which lets every
+# mutant baseline come from the compiler cache.
 VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
                 --x-assign unique --x-initial unique -O2 $(COV_FLAGS) \
-                -CFLAGS -O2 --build-jobs $(JOBS)
+                -CFLAGS -O0 --build-jobs $(JOBS)
 
 # Verilator's generated makefiles compile through ccache where it is
 # installed, which makes the mutant builds and rebuilds of one unit cheap
