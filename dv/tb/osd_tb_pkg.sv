@@ -198,6 +198,7 @@ package osd_tb_pkg;
     static bit [11:0] CMA_THRESH   = 12'h20;
     static bit [11:0] CMA_UPDATES  = 12'h24;
     static bit [11:0] SYNC_UPDATES = 12'h28;
+    static bit [11:0] SYNC_THRESH  = 12'h2c;
     static bit [11:0] STATE        = 12'h40;
     static bit [11:0] NCO_WORD     = 12'h44;
     static bit [11:0] FOE_WORD     = 12'h48;
@@ -843,16 +844,48 @@ package osd_tb_pkg;
     osd_rng                   rng;
     longint unsigned          edge_r;  // cycle count at edge R of the last reset
     bit                 [1:0] mod16_mask                                         [4];
+    bit                       has_file                                           [4];
+    bit                       force_lol_saturated;  // read by tb_osd
+
+    // lock state seen through APB, one entry per change
+    typedef struct {
+      osd_lock_e       from;
+      osd_lock_e       to;
+      longint unsigned lo;  // first cycle that can show the new state
+      longint unsigned hi;  // cycle of the read that showed it
+    } osd_move_t;
+
+    osd_lock_e       seen_state [4];
+    bit              seen_framed[4];
+    longint unsigned seen_cycle [4];
+    osd_move_t       moves      [4][$];
 
     function new(osd_tb_cfg cfg, virtual osd_apb_if apb_vif, virtual osd_port_if vif);
       this.cfg     = cfg;
       this.apb_vif = apb_vif;
       this.vif     = vif;
-      apb          = new(apb_vif);
-      drv          = new(vif, cfg);
-      sb           = new(cfg);
-      mon          = new(vif, cfg, sb);
-      rng          = new(64'(cfg.seed) + 64'h1000);
+
+      // per-lane case, +case<c>=<name> over +case=<name>
+      for (int c = 0; c < cfg.nsc; c++) begin
+        string name;
+        if ($value$plusargs($sformatf("case%0d=%%s", c), name)) begin
+          cfg.stim[c] = $sformatf("%s/%s.sc%0d.stim", cfg.case_dir, name, c);
+          cfg.read_meta($sformatf("%s/%s.sc%0d.meta", cfg.case_dir, name, c), c);
+        end
+      end
+
+      apb = new(apb_vif);
+      drv = new(vif, cfg);
+      sb  = new(cfg);
+      mon = new(vif, cfg, sb);
+      rng = new(64'(cfg.seed) + 64'h1000);
+      for (int c = 0; c < 4; c++) begin
+        has_file[c]    = drv.from_file[c];
+        seen_state[c]  = LOCK_OFF;
+        seen_framed[c] = 1'b0;
+        seen_cycle[c]  = 0;
+      end
+      force_lol_saturated = 1'b0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1041,6 +1074,116 @@ package osd_tb_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Lane sources, round ticks and lock state polling
+    // -------------------------------------------------------------------------
+    // A lane on noise plays its seeded random beats instead of its case file.
+    function void lane_noise(int c, bit on);
+      drv.from_file[c] = has_file[c] && !on;
+    endfunction
+
+    function longint unsigned round_cycles();
+      return 16 * longint'(cfg.slot_cycles);
+    endfunction
+
+    // first round tick at or after cycle t; the round counter is zero in
+    // cycle edge_r and every round after it
+    function longint unsigned tick_from(longint unsigned t);
+      longint unsigned r = round_cycles();
+      if (t <= edge_r) return edge_r;
+      return edge_r + (t - edge_r + r - 1) / r * r;
+    endfunction
+
+    function longint unsigned symbols_since(int c, longint unsigned beats);
+      return (drv.beats[c] - beats) * longint'(cfg.p);
+    endfunction
+
+    // cycles that carry a number of symbols on one lane, with the valid gaps
+    function longint unsigned symbol_cycles(longint unsigned symbols);
+      return symbols * 1000 / longint'(cfg.p) / longint'(cfg.valid_permille) + 256;
+    endfunction
+
+    // one STATE read; a change is logged with the cycles that bound it
+    task sample_state(int c);
+      osd_lock_e       state;
+      bit              framed;
+      longint unsigned at;
+      read_state(c, state, framed);
+      at = vif.cycle - 1;
+      if (state != seen_state[c]) begin
+        osd_move_t m;
+        m.from = seen_state[c];
+        m.to   = state;
+        m.lo   = seen_cycle[c] + 1;
+        m.hi   = at;
+        moves[c].push_back(m);
+      end
+      seen_state[c]  = state;
+      seen_framed[c] = framed;
+      seen_cycle[c]  = at;
+    endtask
+
+    task read_counts(int c, output int lock_count, output int lol_count, output int attempts,
+                     output int failures);
+      bit [31:0] v;
+      apb.read(osd_regmap::ctx(c, osd_regmap::LOCK_COUNT), v);
+      lock_count = int'(v[15:0]);
+      lol_count  = int'(v[31:16]);
+      apb.read(osd_regmap::ctx(c, osd_regmap::ATTEMPTS), v);
+      attempts = int'(v[15:0]);
+      failures = int'(v[31:16]);
+    endtask
+
+    // enable a set of contexts in one burst, shadows first
+    task enable_set(bit [3:0] set, output longint unsigned start_beats[4]);
+      for (int c = 0; c < cfg.nsc; c++)
+        if (set[c]) apb.write(osd_regmap::ctx(c, osd_regmap::CTRL), 32'h1 | (32'(mod16_of(c)) << 1));
+      for (int c = 0; c < cfg.nsc; c++) begin
+        start_beats[c] = drv.beats[c];
+        if (!set[c]) continue;
+        sb.context_restart(c);
+        apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
+        start_beats[c] = drv.beats[c];
+        seen_state[c]  = LOCK_OFF;
+        seen_cycle[c]  = vif.cycle;
+      end
+    endtask
+
+    // Poll until every context of the set is in TRACK or the symbol limit
+    // passes; contexts of watch are polled too. Symbols to TRACK, or -1.
+    task wait_track(bit [3:0] set, bit [3:0] watch, longint unsigned start_beats[4],
+                    longint unsigned limit_symbols, output longint symbols[4]);
+      longint unsigned limit = vif.cycle + symbol_cycles(limit_symbols);
+      int              left = 0;
+      for (int c = 0; c < cfg.nsc; c++) begin
+        symbols[c] = -1;
+        if (set[c]) left++;
+      end
+      while (left > 0 && vif.cycle < limit) begin
+        for (int c = 0; c < cfg.nsc; c++) begin
+          osd_lock_e was = seen_state[c];
+          if (!(set[c] || watch[c]) || (set[c] && symbols[c] >= 0)) continue;
+          sample_state(c);
+          if (seen_state[c] != was)
+            $display("STATE context %0d: %s after %0d symbols (cycle %0d)", c,
+                     seen_state[c].name(), symbols_since(c, start_beats[c]), seen_cycle[c]);
+          if (set[c] && seen_state[c] == LOCK_TRACK) begin
+            symbols[c] = longint'(symbols_since(c, start_beats[c]));
+            left--;
+          end
+        end
+      end
+    endtask
+
+    // wait for APPLY to clear so that the next shadow write is accepted
+    task wait_free(int c);
+      wait_apply(c, 3 * sf_cycles() + 8192);
+    endtask
+
+    task wait_until(longint unsigned cycle);
+      while (vif.cycle < cycle) @(negedge vif.clk);
+    endtask
+
+    // -------------------------------------------------------------------------
     // smoke
     // -------------------------------------------------------------------------
     task test_smoke();
@@ -1184,17 +1327,98 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // isolation: run twice, the second run disturbs the other contexts
     // -------------------------------------------------------------------------
+    // Sweep steps, run by the other contexts after the chosen one tracks.
+    // Track A ends on a leaf that never converges, so it runs last when one
+    // context takes several tracks.
+    typedef enum int {
+      ISO_DISABLE,
+      ISO_ENABLE,
+      ISO_NEVER,
+      ISO_SOFT_RESET,
+      ISO_MOD_CHANGE,
+      ISO_MOD_RESTORE,
+      ISO_MUTE,
+      ISO_NOISE,
+      ISO_FILE
+    } osd_iso_step_e;
+
+    bit iso_mod16[4];
+
+    task iso_step(int c, osd_iso_step_e step);
+      osd_log::note($sformatf("isolation: context %0d %s", c, step.name()));
+      case (step)
+        ISO_DISABLE: begin
+          wait_free(c);
+          control(c, 1'b0, iso_mod16[c]);
+        end
+        ISO_ENABLE: begin
+          wait_free(c);
+          control(c, 1'b1, iso_mod16[c], 1'b0, 1'b1);
+        end
+        ISO_NEVER: lane_noise(c, 1'b1);
+        ISO_SOFT_RESET: begin
+          wait_free(c);
+          control(c, 1'b1, iso_mod16[c], 1'b1);
+        end
+        ISO_MOD_CHANGE: begin
+          if (!$test$plusargs("iso_no_mod")) begin
+            iso_mod16[c] = !iso_mod16[c];
+            wait_free(c);
+            control(c, 1'b1, iso_mod16[c]);
+          end
+        end
+        ISO_MOD_RESTORE: begin
+          iso_mod16[c] = mod16_of(c);
+          wait_free(c);
+          control(c, 1'b1, iso_mod16[c], 1'b1);
+        end
+        ISO_MUTE: drv.mute[c] = 1'b1;
+        ISO_NOISE: begin
+          drv.mute[c] = 1'b0;
+          lane_noise(c, 1'b1);
+        end
+        ISO_FILE: lane_noise(c, 1'b0);
+        default: ;
+      endcase
+    endtask
+
     task test_isolation();
       int              chosen = 0;
       int              variant = 0;
       int              sfs = 3;
+      bit              sweep;
       longint unsigned limit;
       longint unsigned stop_at;
+      longint unsigned phase_cycles;
       osd_lock_e       state;
       bit              framed;
+      int              others[$];
+      osd_iso_step_e   plan[4][$];
+      int              phases = 0;
+      osd_iso_step_e   tracks[3][3] = '{
+          '{ISO_MUTE, ISO_NOISE, ISO_FILE},
+          '{ISO_SOFT_RESET, ISO_MOD_CHANGE, ISO_MOD_RESTORE},
+          '{ISO_DISABLE, ISO_ENABLE, ISO_NEVER}
+      };
       void'($value$plusargs("iso_ctx=%d", chosen));
       void'($value$plusargs("iso_variant=%d", variant));
       void'($value$plusargs("iso_sfs=%d", sfs));
+      sweep = $test$plusargs("iso_sweep");
+      if (chosen >= cfg.nsc) $fatal(1, "isolation: context %0d not in the build", chosen);
+
+      // sweep plan: track t goes to other (t + variant) mod the number of others
+      for (int c = 0; c < cfg.nsc; c++) begin
+        iso_mod16[c] = mod16_of(c);
+        if (c != chosen) others.push_back(c);
+      end
+      if (sweep) begin
+        for (int t = 0; t < 3; t++) begin
+          int o = others[(t + (variant > 1 ? variant : 0)) % others.size()];
+          foreach (tracks[t][s]) plan[o].push_back(tracks[t][s]);
+        end
+        foreach (others[i]) if (plan[others[i]].size() > phases) phases = plan[others[i]].size();
+      end
+
       enable_all();
       limit = vif.cycle + 65536 * 2 / longint'(cfg.p) + 8192;
       do begin
@@ -1205,8 +1429,12 @@ package osd_tb_pkg;
         return;
       end
       osd_log::note($sformatf("isolation: context %0d in TRACK at cycle %0d", chosen, vif.cycle));
+      phase_cycles = sf_cycles();
       stop_at = vif.cycle + longint'(sfs) * sf_cycles();
-      if (variant != 0) begin
+      if (sweep && vif.cycle + longint'(phases + 2) * phase_cycles > stop_at)
+        stop_at = vif.cycle + longint'(phases + 2) * phase_cycles;
+
+      if (variant == 1) begin
         int k = 0;
         for (int c = 0; c < cfg.nsc; c++) begin
           if (c == chosen) continue;
@@ -1224,8 +1452,18 @@ package osd_tb_pkg;
           drv.mute[c] = 1'b0;
           control(c, 1'b1, mod16_of(c), 1'b1);
         end
+      end else if (variant > 1) begin
+        longint unsigned start = vif.cycle;
+        if (!sweep) $fatal(1, "isolation: variant %0d needs +iso_sweep", variant);
+        for (int s = 0; s < phases; s++) begin
+          wait_until(start + longint'(s) * phase_cycles);
+          foreach (others[i]) if (s < plan[others[i]].size()) iso_step(others[i], plan[others[i]][s]);
+        end
       end
-      while (vif.cycle < stop_at) @(negedge vif.clk);
+      wait_until(stop_at);
+      read_state(chosen, state, framed);
+      if (state != LOCK_TRACK)
+        osd_log::fail($sformatf("isolation: context %0d left TRACK (%s)", chosen, state.name()));
       if (sb.llr_sfs[chosen] == 0)
         osd_log::fail($sformatf("isolation: context %0d sent no whole superframe", chosen));
     endtask
@@ -1243,6 +1481,497 @@ package osd_tb_pkg;
           osd_log::fail($sformatf("context %0d: no LLR beat compared with the model", c));
       if (sb.uncovered() != 0)
         osd_log::fail($sformatf("%0d stream beats not compared with the model", sb.uncovered()));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // backoff: a leaf that never converges, a leaf that goes dark
+    // -------------------------------------------------------------------------
+    task test_backoff();
+      int              noisy = cfg.nsc - 1;
+      int              dark = 0;
+      int              base = 2;
+      int              limit = 3;
+      int              backoffs;
+      int              window = 8;
+      int              done = 0;
+      int              lock_count, lol_count, attempts, failures;
+      bit        [3:0] good = '0;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned stop;
+      longint unsigned sts_seen;
+      bit              sts_backoff = 1'b0;
+      bit        [31:0] v;
+      void'($value$plusargs("noise_ctx=%d", noisy));
+      void'($value$plusargs("dark_ctx=%d", dark));
+      backoffs = limit + 2;
+      if (noisy == dark || noisy >= cfg.nsc || dark >= cfg.nsc)
+        $fatal(1, "backoff: needs two contexts, noise %0d dark %0d", noisy, dark);
+
+      // every context on, one of them on noise
+      apb.write(osd_regmap::BACKOFF, 32'(base) | (32'(limit) << 8));
+      apb.write(osd_regmap::ctx(noisy, osd_regmap::INT_ENABLE), 32'h4);
+      lane_noise(noisy, 1'b1);
+      for (int c = 0; c < cfg.nsc; c++) good[c] = (c != noisy);
+      enable_set(4'((1 << cfg.nsc) - 1), start_beats);
+      wait_track(good, 4'(1 << noisy), start_beats, 65536, symbols);
+      for (int c = 0; c < cfg.nsc; c++) begin
+        if (!good[c]) continue;
+        if (symbols[c] < 0) osd_log::fail($sformatf("backoff: context %0d not in TRACK within 65536 symbols", c));
+        else $display("ACQ context %0d: TRACK after %0d symbols beside a noise leaf, target 65536", c,
+                      symbols[c]);
+      end
+      if (seen_state[noisy] == LOCK_TRACK) osd_log::fail("backoff: the noise context reached TRACK");
+
+      // shorter attempts from here on, then count the backoff periods
+      apb.write(osd_regmap::ACQ_WINDOW, 32'(window));
+      stop = vif.cycle + round_cycles() * longint'(backoffs * (window + (base << limit) + 4) + 64);
+      sts_seen = sb.sts_beats[noisy];
+      while (done < backoffs && vif.cycle < stop) begin
+        osd_lock_e was = seen_state[noisy];
+        sample_state(noisy);
+        if (sb.sts_beats[noisy] != sts_seen) begin
+          sts_seen = sb.sts_beats[noisy];
+          if (sb.prev_sts[noisy].state == LOCK_BACKOFF) sts_backoff = 1'b1;
+          if (sb.prev_sts[noisy].state == LOCK_TRACK || sb.prev_sts[noisy].lock_count != 0)
+            osd_log::fail("backoff: the noise context reports TRACK in its status");
+        end
+        if (was == LOCK_BACKOFF && seen_state[noisy] != LOCK_BACKOFF) done++;
+      end
+
+      // every BACKOFF period: base << min(n, limit) rounds, ended at a round tick
+      begin
+        int n = 0;
+        longint unsigned enter_lo = 0, enter_hi = 0;
+        foreach (moves[noisy][i]) begin
+          osd_move_t m = moves[noisy][i];
+          if (m.to == LOCK_TRACK) osd_log::fail("backoff: the noise context reached TRACK");
+          if (m.to == LOCK_BACKOFF) begin
+            n++;
+            enter_lo = m.lo;
+            enter_hi = m.hi;
+          end else if (m.from == LOCK_BACKOFF) begin
+            int              k = (n < limit) ? n : limit;
+            longint unsigned rounds = longint'(base << k);
+            longint unsigned exp_lo = tick_from(enter_lo) + (rounds - 1) * round_cycles() + 1;
+            longint unsigned exp_hi = tick_from(enter_hi) + (rounds - 1) * round_cycles() + 1;
+            bit              ok = m.lo <= exp_hi && m.hi >= exp_lo && m.to == LOCK_CMA;
+            $display("BACKOFF %0d: k %0d, %0d rounds, entered in cycles %0d..%0d, left to %s in %0d..%0d, expected %0d..%0d, %s",
+                     n, k, rounds, enter_lo, enter_hi, m.to.name(), m.lo, m.hi, exp_lo, exp_hi,
+                     ok ? "ok" : "WRONG");
+            if (!ok) osd_log::fail($sformatf("backoff: period %0d does not last %0d rounds", n, rounds));
+          end
+        end
+        if (done < backoffs)
+          osd_log::fail($sformatf("backoff: %0d of %0d backoff periods seen", done, backoffs));
+        read_counts(noisy, lock_count, lol_count, attempts, failures);
+        $display("BACKOFF context %0d: %0d attempts, %0d failures, %0d entries seen", noisy, attempts,
+                 failures, n);
+        if (failures < n || failures > n + 1 || attempts < failures)
+          osd_log::fail($sformatf("backoff: failures %0d against %0d entries seen", failures, n));
+        if (!sts_backoff) osd_log::fail("backoff: no status record in BACKOFF");
+        apb.read(osd_regmap::ctx(noisy, osd_regmap::INT_STATUS), v);
+        if (!v[2]) osd_log::fail("backoff: entered-BACKOFF interrupt cause not set");
+        if (!vif.irq) osd_log::fail("backoff: irq low with the BACKOFF cause enabled and pending");
+      end
+
+      // the others kept TRACK throughout
+      for (int c = 0; c < cfg.nsc; c++) begin
+        if (!good[c]) continue;
+        sample_state(c);
+        read_counts(c, lock_count, lol_count, attempts, failures);
+        if (seen_state[c] != LOCK_TRACK || lock_count != 1 || lol_count != 0)
+          osd_log::fail($sformatf("backoff: context %0d %s, lock_count %0d, lol_count %0d", c,
+                                  seen_state[c].name(), lock_count, lol_count));
+      end
+
+      // dark leaf: watchdog, loss of lock, then back and acquired again
+      apb.write(osd_regmap::ACQ_WINDOW, 64);
+      drv.mute[dark] = 1'b1;
+      wait_cycles(3 * 4096);
+      read_counts(dark, lock_count, lol_count, attempts, failures);
+      sample_state(dark);
+      if (lol_count != 1 || seen_state[dark] == LOCK_TRACK)
+        osd_log::fail($sformatf("backoff: dark context %0d in %s with lol_count %0d", dark,
+                                seen_state[dark].name(), lol_count));
+      if (sb.prev_sts[dark].err_flags[1] == 1'b0 && sb.cut_sfs[dark] == 0)
+        osd_log::fail("backoff: dark context shows neither the watchdog flag nor a closing beat");
+      drv.mute[dark] = 1'b0;
+      start_beats[dark] = drv.beats[dark];
+      wait_track(4'(1 << dark), '0, start_beats, 65536, symbols);
+      if (symbols[dark] < 0) osd_log::fail($sformatf("backoff: context %0d did not come back", dark));
+      else $display("ACQ context %0d: TRACK again after %0d symbols back from dark", dark, symbols[dark]);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // corner: one modulation change, one soft reset, two tracking
+    // -------------------------------------------------------------------------
+    // Context 0 plays a leaf that turns to 16QAM at superframe 5 of its
+    // stream (case mod_change), and the new modulation is applied at that
+    // boundary while context 1 is reset and contexts 2 and 3 track.
+    task test_corner();
+      int              changing = 0;
+      int              resetting = 1;
+      int              lock_count[4], lol_count[4], attempts[4], failures[4];
+      longint unsigned llr_sfs[4];
+      longint unsigned cut_sfs[4];
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned change_symbol = 5 * 8192;
+      longint unsigned sts_seen;
+      bit              restarted = 1'b0;
+      bit [3:0]        all = 4'((1 << cfg.nsc) - 1);
+      if (cfg.nsc < 4) $fatal(1, "corner: needs four contexts");
+
+      enable_set(all, start_beats);
+      wait_track(all, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < cfg.nsc; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("corner: context %0d not in TRACK within 65536 symbols", c));
+          return;
+        end
+      if (symbols_since(changing, 0) + 4096 > change_symbol) begin
+        osd_log::fail($sformatf("corner: context %0d tracked after symbol %0d, too late for the change",
+                                changing, symbols_since(changing, 0)));
+        return;
+      end
+      for (int c = 0; c < cfg.nsc; c++) begin
+        read_counts(c, lock_count[c], lol_count[c], attempts[c], failures[c]);
+        llr_sfs[c] = sb.llr_sfs[c];
+        cut_sfs[c] = sb.cut_sfs[c];
+      end
+
+      // both writes half a superframe before the leaf changes
+      while (symbols_since(changing, 0) < change_symbol - 4096) @(negedge vif.clk);
+      osd_log::note($sformatf("corner: 16QAM for context %0d, soft reset of context %0d", changing,
+                              resetting));
+      control(changing, 1'b1, 1'b1);
+      control(resetting, 1'b1, mod16_of(resetting), 1'b1);
+      sts_seen = sb.sts_beats[resetting];
+      wait_free(changing);
+      wait_free(resetting);
+      begin
+        longint unsigned limit = vif.cycle + 2 * sf_cycles();
+        do sample_state(resetting); while (seen_state[resetting] == LOCK_TRACK && vif.cycle < limit);
+      end
+      start_beats[resetting] = drv.beats[resetting];
+
+      // the reset context starts again at sf_count 1 and acquires alone
+      wait_track(4'(1 << resetting), '0, start_beats, 32768, symbols);
+      if (symbols[resetting] < 0)
+        osd_log::fail($sformatf("corner: context %0d not back in TRACK within 32768 symbols", resetting));
+      else
+        $display("ACQ context %0d: TRACK again after %0d symbols from its soft reset", resetting,
+                 symbols[resetting]);
+      wait_cycles(2 * sf_cycles());
+
+      for (int c = 0; c < cfg.nsc; c++) begin
+        int lc, lol, att, fail;
+        sample_state(c);
+        read_counts(c, lc, lol, att, fail);
+        $display("CORNER context %0d: %s, lock_count %0d, lol_count %0d, %0d superframes sent, %0d cut, mod16 %0d, SNR %0d/256 dB",
+                 c, seen_state[c].name(), lc, lol, sb.llr_sfs[c] - llr_sfs[c],
+                 sb.cut_sfs[c] - cut_sfs[c], sb.prev_sts[c].mod16, $signed(sb.prev_sts[c].snr));
+        if (seen_state[c] != LOCK_TRACK)
+          osd_log::fail($sformatf("corner: context %0d ends in %s", c, seen_state[c].name()));
+        if (sb.cut_sfs[c] != cut_sfs[c])
+          osd_log::fail($sformatf("corner: context %0d closed a superframe early", c));
+        if (c == resetting) begin
+          if (lc != 1 || lol != 0 || att != 1)
+            osd_log::fail($sformatf("corner: reset context counts %0d/%0d/%0d, expected 1/0/1", lc,
+                                    lol, att));
+        end else if (lc != lock_count[c] || lol != lol_count[c]) begin
+          osd_log::fail($sformatf("corner: context %0d lost lock", c));
+        end
+        if (c != resetting && sb.llr_sfs[c] - llr_sfs[c] < 3)
+          osd_log::fail($sformatf("corner: context %0d sent %0d superframes", c,
+                                  sb.llr_sfs[c] - llr_sfs[c]));
+      end
+      if (!sb.sf_sent_mod16[changing] || !sb.prev_sts[changing].mod16)
+        osd_log::fail($sformatf("corner: context %0d does not send 16QAM", changing));
+      if (sb.uncovered() != 0)
+        osd_log::fail($sformatf("corner: %0d stream beats not compared with the model", sb.uncovered()));
+      for (int c = 0; c < cfg.nsc; c++)
+        if (sb.model_llr_checked[c] == 0 || sb.model_sts_checked[c] == 0)
+          osd_log::fail($sformatf("corner: no stream beat of context %0d compared with the model", c));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // resets: soft reset of every context in traffic, reset during a transfer
+    // -------------------------------------------------------------------------
+    task test_resets();
+      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      int              watchdog = 1024;
+      bit        [31:0] rdata;
+      bit              err;
+      int unsigned     waits;
+      longint unsigned w;
+
+      apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
+      enable_set(all, start_beats);
+      wait_track(all, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < cfg.nsc; c++)
+        if (symbols[c] < 0) osd_log::fail($sformatf("resets: context %0d not in TRACK", c));
+
+      for (int c = 0; c < cfg.nsc; c++) begin
+        int              lc [4], lol [4], att [4], fail [4];
+        longint unsigned cut_before;
+        longint unsigned sts_seen;
+        longint unsigned limit;
+
+        // the context reset before this one acquires again first
+        if (c > 0) begin
+          start_beats[c-1] = drv.beats[c-1];
+          wait_track(4'(1 << (c - 1)), '0, start_beats, 65536, symbols);
+          if (symbols[c-1] < 0) osd_log::fail($sformatf("resets: context %0d not back in TRACK", c - 1));
+        end
+        cut_before = sb.cut_sfs[c];
+        for (int o = 0; o < cfg.nsc; o++) read_counts(o, lc[o], lol[o], att[o], fail[o]);
+
+        // tracking context: cleared when its open superframe ends, never cut
+        control(c, 1'b1, mod16_of(c), 1'b1);
+        wait_free(c);
+        limit = vif.cycle + 2 * sf_cycles();
+        do sample_state(c); while (seen_state[c] == LOCK_TRACK && vif.cycle < limit);
+
+        // a read can meet the one OFF cycle of the clear
+        if (seen_state[c] == LOCK_OFF) sample_state(c);
+        sts_seen = sb.sts_beats[c];
+        begin
+          int lc1, lol1, att1, fail1;
+          read_counts(c, lc1, lol1, att1, fail1);
+          if (seen_state[c] != LOCK_CMA || lc1 != 0 || lol1 != 0 || att1 != 1 || fail1 != 0)
+            osd_log::fail($sformatf(
+                          "resets: context %0d after soft reset %s, counts %0d/%0d/%0d/%0d",
+                          c, seen_state[c].name(), lc1, lol1, att1, fail1));
+        end
+        if (sb.cut_sfs[c] != cut_before)
+          osd_log::fail($sformatf("resets: soft reset of context %0d cut its superframe", c));
+        limit = vif.cycle + 2 * sf_cycles();
+        while (sb.sts_beats[c] == sts_seen && vif.cycle < limit) @(negedge vif.clk);
+        if (sb.sts_beats[c] == sts_seen || sb.prev_sts[c].sf_count != 1)
+          osd_log::fail($sformatf("resets: context %0d first status after soft reset has sf_count %0d",
+                                  c, sb.prev_sts[c].sf_count));
+
+        // dark context: the copy follows the APPLY write by one cycle
+        drv.mute[c] = 1'b1;
+        wait_cycles(longint'(watchdog) + 2 * 256);
+        apb.write(osd_regmap::ctx(c, osd_regmap::CTRL), {29'h0, 1'b1, mod16_of(c), 1'b1});
+        apb.access(1'b1, osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1, rdata, err, 1'b0, waits);
+        w = vif.cycle - 1;
+
+        // write in the reset_req cycle lands, read in the first cycle after the clear
+        apb.access(1'b1, osd_regmap::ctx(c, osd_regmap::CPR), 32'h0004_0321, rdata, err, 1'b1,
+                   waits);
+        if (vif.cycle - 1 != w + 2) $fatal(1, "resets: transfer timing");
+        if (err) osd_log::fail("resets: write in the reset_req cycle refused");
+        apb.access(1'b0, osd_regmap::ctx(c, osd_regmap::STATE), 32'h0, rdata, err, 1'b1, waits);
+        if (osd_lock_e'(rdata[2:0]) != LOCK_CMA)
+          osd_log::fail($sformatf("resets: context %0d reads state %0d in the cycle after its clear", c,
+                                  osd_lock_e'(rdata[2:0])));
+        check_reg(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0004_0321, "CPR written in the reset_req cycle");
+        check_reg(osd_regmap::ctx(c, osd_regmap::CTRL), {30'h0, mod16_of(c), 1'b1}, "CTRL after the copy");
+        apb.write(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0004_0320);
+
+        // OFF in the clear cycle, CMA after it, with a beat in that first cycle
+        wait_cycles(longint'(watchdog) + 2 * 256);
+        lane_noise(c, 1'b1);
+        apb.write(osd_regmap::ctx(c, osd_regmap::CTRL), {29'h0, 1'b1, mod16_of(c), 1'b1});
+        apb.access(1'b1, osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1, rdata, err, 1'b0, waits);
+        w = vif.cycle - 1;
+        fork
+          begin
+            automatic int lane = c;
+            automatic longint unsigned at = w + 4;
+            int saved = cfg.valid_permille;
+            cfg.valid_permille = 1000;
+            wait_until(at - 1);
+            #1;
+            drv.mute[lane] = 1'b0;
+            wait_until(at + 1);
+            cfg.valid_permille = saved;
+          end
+        join_none
+        @(negedge vif.clk);
+        apb.access(1'b0, osd_regmap::ctx(c, osd_regmap::STATE), 32'h0, rdata, err, 1'b1, waits);
+        if (vif.cycle - 1 != w + 3) $fatal(1, "resets: transfer timing");
+        if (osd_lock_e'(rdata[2:0]) != LOCK_OFF)
+          osd_log::fail($sformatf("resets: context %0d reads state %0d in its clear cycle", c,
+                                  osd_lock_e'(rdata[2:0])));
+        apb.access(1'b0, osd_regmap::ctx(c, osd_regmap::STATE), 32'h0, rdata, err, 1'b1, waits);
+        if (osd_lock_e'(rdata[2:0]) != LOCK_CMA)
+          osd_log::fail($sformatf("resets: context %0d reads state %0d after its clear", c,
+                                  osd_lock_e'(rdata[2:0])));
+        wait_cycles(16);
+        lane_noise(c, 1'b0);
+
+        // no other context moved
+        for (int o = 0; o < cfg.nsc; o++) begin
+          int lc1, lol1, att1, fail1;
+          if (o == c) continue;
+          sample_state(o);
+          read_counts(o, lc1, lol1, att1, fail1);
+          if (seen_state[o] != LOCK_TRACK || lc1 != lc[o] || lol1 != lol[o] || att1 != att[o])
+            osd_log::fail($sformatf("resets: context %0d moved during the reset of context %0d", o, c));
+        end
+      end
+
+      // rst_n asserted in an access phase: held, then completed at R + 1
+      // against the reset values
+      apb.write(osd_regmap::BACKOFF, 32'h0000_0301);
+      @(negedge vif.clk);
+      apb_vif.psel    = 1'b1;
+      apb_vif.penable = 1'b0;
+      apb_vif.pwrite  = 1'b0;
+      apb_vif.paddr   = osd_regmap::BACKOFF;
+      @(negedge vif.clk);
+      apb_vif.penable = 1'b1;
+      #(rng.range(1, CLK_PERIOD / 2 - 1));
+      vif.rst_n = 1'b0;
+      sb.reset();
+      #1;
+      if (apb_vif.pready) osd_log::fail("resets: PREADY high after rst_n fell");
+      wait_cycles(longint'(rng.range(2, 12)));
+      @(posedge vif.clk);
+      #(rng.range(1, CLK_PERIOD - 1));
+      vif.rst_n = 1'b1;
+      @(posedge vif.clk);
+      @(negedge vif.clk);
+      edge_r = vif.cycle + 1;
+      if (apb_vif.pready) osd_log::fail("resets: PREADY high before edge R");
+      @(negedge vif.clk);
+      if (!apb_vif.pready || apb_vif.pslverr || apb_vif.prdata != 32'h0000_0604)
+        osd_log::fail($sformatf("resets: held read of BACKOFF at R + 1: PREADY %0d PSLVERR %0d data %h",
+                                apb_vif.pready, apb_vif.pslverr, apb_vif.prdata));
+      @(negedge vif.clk);
+      apb.idle();
+      check_reset_values();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // sync_thresh: the header-search threshold decides frame sync
+    // -------------------------------------------------------------------------
+    task test_sync_thresh();
+      int              blocked = 0;
+      int              lock_count, lol_count, attempts, failures;
+      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
+      bit              framed_seen = 1'b0;
+      bit              sync_seen = 1'b0;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned limit;
+      void'($value$plusargs("blocked_ctx=%d", blocked));
+
+      for (int c = 0; c < cfg.nsc; c++)
+        check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_THRESH), 48, $sformatf("context %0d SYNC_THRESH", c));
+
+      // 65 of 64 can never pass; the other contexts keep 48
+      apb.write(osd_regmap::ctx(blocked, osd_regmap::SYNC_THRESH), 65);
+      check_reg(osd_regmap::ctx(blocked, osd_regmap::SYNC_THRESH), 65, "SYNC_THRESH shadow");
+      enable_set(all, start_beats);
+      wait_track(all & ~4'(1 << blocked), 4'(1 << blocked), start_beats, 65536, symbols);
+      for (int c = 0; c < cfg.nsc; c++)
+        if (c != blocked && symbols[c] < 0)
+          osd_log::fail($sformatf("sync_thresh: context %0d at 48 not in TRACK within 65536 symbols", c));
+
+      // the blocked context searches in SYNC and fails without frame lock
+      limit = vif.cycle + symbol_cycles(4 * 8192);
+      do begin
+        sample_state(blocked);
+        framed_seen |= seen_framed[blocked];
+        sync_seen |= seen_state[blocked] == LOCK_SYNC;
+        read_counts(blocked, lock_count, lol_count, attempts, failures);
+      end while ((failures == 0 || !sync_seen) && vif.cycle < limit);
+      foreach (moves[blocked][i]) begin
+        if (moves[blocked][i].from == LOCK_SYNC) sync_seen = 1'b1;
+        if (moves[blocked][i].to == LOCK_TRACK) framed_seen = 1'b1;
+      end
+      $display("SYNC_THRESH 65: context %0d %s, SYNC seen %0d, framed seen %0d, %0d failures",
+               blocked, seen_state[blocked].name(), sync_seen, framed_seen, failures);
+      if (framed_seen || lock_count != 0)
+        osd_log::fail("sync_thresh: frame sync found with a threshold of 65");
+      if (!sync_seen || failures == 0)
+        osd_log::fail("sync_thresh: the blocked context did not search and fail in SYNC");
+
+      // back to 48: frame sync and TRACK
+      wait_free(blocked);
+      apb.write(osd_regmap::ctx(blocked, osd_regmap::SYNC_THRESH), 48);
+      apb.write(osd_regmap::ctx(blocked, osd_regmap::APPLY), 32'h1);
+      start_beats[blocked] = drv.beats[blocked];
+      wait_track(4'(1 << blocked), '0, start_beats, 65536, symbols);
+      if (symbols[blocked] < 0)
+        osd_log::fail($sformatf("sync_thresh: context %0d not in TRACK after the threshold went to 48", blocked));
+      else
+        $display("SYNC_THRESH 48: context %0d in TRACK after %0d symbols", blocked, symbols[blocked]);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // lol_irq: the loss-of-lock interrupt, also with lol_count saturated
+    // -------------------------------------------------------------------------
+    task lose_lock(int c, int losses);
+      bit              [31:0] v;
+      int                     lock_count, lol_count, attempts, failures;
+      longint unsigned        limit;
+      drv.mute[c] = 1'b1;
+      limit = vif.cycle + 4 * 4096;
+      do sample_state(c); while (seen_state[c] == LOCK_TRACK && vif.cycle < limit);
+      if (seen_state[c] == LOCK_TRACK) begin
+        osd_log::fail($sformatf("lol_irq: context %0d kept TRACK through an outage", c));
+        return;
+      end
+      apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      read_counts(c, lock_count, lol_count, attempts, failures);
+      $display("LOL %0d: context %0d %s, INT_STATUS %02h, lol_count %0d, irq %0d", losses, c,
+               seen_state[c].name(), v[5:0], lol_count, vif.irq);
+      if (!v[1]) osd_log::fail($sformatf("lol_irq: loss %0d did not set the loss-of-lock cause", losses));
+      if (!vif.irq) osd_log::fail($sformatf("lol_irq: irq low after loss %0d", losses));
+      if (!force_lol_saturated && lol_count != losses)
+        osd_log::fail($sformatf("lol_irq: lol_count %0d after %0d losses", lol_count, losses));
+      if (force_lol_saturated && lol_count != 16'hffff)
+        osd_log::fail($sformatf("lol_irq: lol_count %0d with the counter held saturated", lol_count));
+
+      // W1C, irq falls two cycles later
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      wait_cycles(2);
+      apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      if (v[1] || vif.irq)
+        osd_log::fail($sformatf("lol_irq: INT_STATUS %02h, irq %0d after W1C", v[5:0], vif.irq));
+      drv.mute[c] = 1'b0;
+    endtask
+
+    task test_lol_irq();
+      int              c = 0;
+      int              losses = 3;
+      bit        [31:0] v;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      void'($value$plusargs("losses=%d", losses));
+      apb.write(osd_regmap::WATCHDOG, 512);
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_ENABLE), 32'h13);
+      enable_set(4'b0001, start_beats);
+      for (int n = 1; n <= losses + 1; n++) begin
+        wait_track(4'b0001, '0, start_beats, 65536, symbols);
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("lol_irq: context %0d not in TRACK before loss %0d", c, n));
+          return;
+        end
+        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        if (!v[0] || !vif.irq)
+          osd_log::fail($sformatf("lol_irq: entered-TRACK cause %0d, irq %0d", v[0], vif.irq));
+
+        // the last loss is taken with lol_count held at 65535
+        if (n == losses + 1) begin
+          force_lol_saturated = 1'b1;
+          wait_cycles(4);
+          apb.read(osd_regmap::ctx(c, osd_regmap::LOCK_COUNT), v);
+          if (v[31:16] != 16'hffff)
+            osd_log::fail($sformatf("lol_irq: lol_count reads %0d, not held at 65535", v[31:16]));
+        end
+        lose_lock(c, n);
+        start_beats[c] = drv.beats[c];
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -1273,6 +2002,11 @@ package osd_tb_pkg;
         "acq_all":           test_acq_all();
         "isolation":         test_isolation();
         "llr_vs_model":      test_llr_vs_model();
+        "backoff":           test_backoff();
+        "corner":            test_corner();
+        "resets":            test_resets();
+        "sync_thresh":       test_sync_thresh();
+        "lol_irq":           test_lol_irq();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);

@@ -7,9 +7,11 @@
     python3 dv/tb/run_top.py --build build/top [--jobs 2] [test ...]
 
 Each parameter set of the list is built once.  Case files are made by
-dv/tests/gen_cases.py for that set in the build folder.  The isolation test
-runs twice: the first run writes the chosen context's streams, the second
-disturbs the other contexts and compares.  A test passes when its log has a
+dv/tests/gen_cases.py for that set in the build folder, 10 superframes long
+unless +case_superframes=<n> is given.  The isolation test runs once to
+write the chosen context's streams, then once for every variant of
++iso_variants (1 unless given), each disturbing the other contexts and
+comparing.  A test passes when its log has a
 line "TEST PASSED"; every other outcome fails.  A test marked "known" in
 the list is a listed known issue: its failure is printed but does not fail
 the run.
@@ -17,9 +19,12 @@ the run.
 
 import argparse
 import concurrent.futures
+import copy
 import pathlib
+import re
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -68,15 +73,35 @@ def build(out, params, jobs):
     return exe if ok and exe.exists() else None
 
 
-def cases(out, params, names):
+def cases(out, params, names, superframes=10):
     nsc, p = params[0], params[1]
-    folder = out / f"cases_{nsc}_{p}"
+    folder = out / (f"cases_{nsc}_{p}" if superframes == 10 else f"cases_{nsc}_{p}_sf{superframes}")
     missing = [n for n in names if not (folder / f"{n}.sc0.stim").exists()]
-    if missing:
+    plain = [n for n in missing if not RESEEDED.fullmatch(n)]
+    if plain:
         subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / "gen_cases.py"), "--nsc", str(nsc),
-                        "--p", str(p), "--superframes", "10", "--out", str(folder), *missing],
+                        "--p", str(p), "--superframes", str(superframes), "--out", str(folder), *plain],
                        cwd=ROOT, check=True)
+    for name in missing:
+        if RESEEDED.fullmatch(name):
+            reseeded_case(name, nsc, p, folder, superframes)
     return folder
+
+
+# A case name <case>-r<k> is the named case with every channel seed moved by
+# 10000 k, so one case gives several noise and phase realizations.
+RESEEDED = re.compile(r"(\w+)-r(\d+)")
+
+
+def reseeded_case(name, nsc, p, folder, superframes):
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import gen_cases  # noqa: E402
+    base, k = RESEEDED.fullmatch(name).groups()
+    case = copy.deepcopy(gen_cases.CASES[base])
+    for entry in case["subcarriers"]:
+        entry["seed"] += 10000 * int(k)
+    gen_cases.CASES[name] = case
+    gen_cases.write_case(name, nsc, p, folder, superframes)
 
 
 def run(exe, args, log):
@@ -106,11 +131,19 @@ def main():
     # Case files first, then every test in parallel
     case_dirs = {}
     for name, params, _, plusargs in tests:
-        case = [a.split("=", 1)[1] for a in plusargs if a.startswith("+case=")]
+        case = [a.split("=", 1)[1] for a in plusargs if re.match(r"\+case\d?=", a)]
+        # +case_superframes=<n> asks for longer case files than the usual 10
+        length = [int(a.split("=", 1)[1]) for a in plusargs if a.startswith("+case_superframes=")]
         if case and exes[params] is not None:
-            case_dirs[name] = cases(out, params, case)
+            case_dirs[name] = cases(out, params, case, length[0] if length else 10)
 
     def one(test):
+        name, params, expect, plusargs = test
+        start = time.monotonic()
+        name, expect, result = one_test(test)
+        return (name, expect, result, time.monotonic() - start)
+
+    def one_test(test):
         name, params, expect, plusargs = test
         exe = exes[params]
         if exe is None:
@@ -120,9 +153,16 @@ def main():
             args.append(f"+case_dir={case_dirs[name]}")
         log = out / f"{name}.log"
         if "+test=isolation" in args:
+            # one reference run, then every disturbed variant against it
             dump = out / f"{name}.ref.txt"
+            variants = ["1"]
+            for a in args:
+                if a.startswith("+iso_variants="):
+                    variants = a.split("=", 1)[1].split(",")
             ok = run(exe, args + ["+iso_variant=0", f"+dump={dump}"], out / f"{name}.ref.log")
-            ok = ok and run(exe, args + ["+iso_variant=1", f"+iso_ref={dump}"], log)
+            for v in variants:
+                vlog = log if v == variants[-1] else out / f"{name}.v{v}.log"
+                ok = run(exe, args + [f"+iso_variant={v}", f"+iso_ref={dump}"], vlog) and ok
         else:
             ok = run(exe, args, log)
         return (name, expect, "PASS" if ok else "FAIL")
@@ -130,7 +170,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         results = list(pool.map(one, tests))
     passed = failed = known = 0
-    for name, expect, result in results:
+    for name, expect, result, seconds in results:
         note = ""
         if result != "PASS" and expect == "known":
             note = "  (known issue)"
@@ -139,7 +179,7 @@ def main():
             passed += 1
         else:
             failed += 1
-        print(f"{name:24s} {result}{note}")
+        print(f"{name:24s} {result}{note}  {seconds:.0f} s")
     print(f"known failures: {known}")
     print(f"top: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

@@ -132,6 +132,17 @@ module tb_osd #(
     $finish;
   end
 
+  // Holds lol_count of context 0 at 65,535 between osd_ctx and its readers,
+  // because saturating it by 65,535 real losses would take hours.
+  bit lol_forced = 1'b0;
+
+  always @(negedge clk) begin
+    if (!lol_forced && test != null && test.force_lol_saturated) begin
+      force dut.u_ctx.cnt[0].lol_count = '1;
+      lol_forced = 1'b1;
+    end
+  end
+
   // cycle watchdog
   longint unsigned max_cycles;
 
