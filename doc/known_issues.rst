@@ -76,9 +76,19 @@ failure is reported without failing the run.
        raised once it saturates.
      -
    * - 13
-     - The corner case of one subcarrier changing modulation while a
-       second resets and two track is not built.
-     -
+     - ``corner`` and ``iso_sweep_mod`` fail. At the first superframe after
+       a context changes modulation, ``osd_cpr`` and its C++ model differ:
+       ``ft_word`` first, then the equalized symbols and references of
+       beats 0 and 1, then the LLRs. In ``corner`` (context 0 to 16QAM at
+       the superframe where its leaf turns to 16QAM) the first difference
+       is at cycle 21,023, in ``iso_sweep_mod`` it follows every modulation
+       change of a tracking context.
+     - Open. The isolation comparison itself holds in ``iso_sweep_mod``.
+       The ``osd_cpr`` document does not say which beat's ``mod16`` the
+       phase estimate of a window that straddles the change uses, so it is
+       not yet known whether the RTL or the model is at fault. The
+       isolation sweep at every position runs without the modulation
+       change (``+iso_no_mod``) until this is settled.
    * - 14
      - Coverage (``make coverage``) is not built.
      -
@@ -93,11 +103,45 @@ failure is reported without failing the run.
        tracker's diagonal that the RTL no longer adapts.
      - The model's tracking penalty (entry 5) may change once it follows.
    * - 17
-     - The ``isolation`` test runs for one context position and one
-       disturbance of the others.
-     - The sweep over positions and behaviours is not built.
+     - ``iso_sweep_c3`` fails in its second variant, although the chosen
+       context's streams match the reference. After an outage of context 2
+       the scoreboard takes from the ``osd_demap`` model a closing beat
+       that the RTL never sends, and every later beat of lane 2 is then
+       compared one beat late (cycle 33,892, RTL ``sof`` beat, model
+       closing beat). ``resets`` shows the same on lane 1 at cycle 41,417,
+       after the soft resets of the dark context.
+     - Open. Sections 7.1 and 7.2 of the ``osd_demap`` document decide
+       which side is wrong. The other three positions pass.
    * - 18
      - The row-shift path from the header search through ``osd_ctx`` to
        the engine, and the Rs/4 retry at the spectrum edge, are not run at
        the top level.
      - Each part is tested in its own unit testbench only.
+   * - 19
+     - ``resets`` fails. A soft reset of a tracking context is copied at
+       an ``osd_tr`` boundary, while the LLR stream still sends the
+       previous superframe. When the next superframe's ``sof`` beat follows
+       its TLAST without a gap, that beat is sent, and the clear then
+       closes the new superframe with a closing beat. Lane 1 shows TLAST
+       at cycle 24,612, ``sof`` at 24,613, the closing beat at 24,614 and a
+       status record with ``cut`` set and ``sf_count`` 1.
+     - The interface specification (section 11.4) clears the context when
+       the superframe being sent ends, so no superframe should be opened
+       and cut. The ``osd_ctx`` rule (clear in the cycle after
+       ``llr_open`` is low) allows the race, so the RTL and the two
+       documents must be brought together. Contexts whose superframes are
+       separated by an input gap pass.
+   * - 20
+     - ``sync_thresh`` and ``lol_irq`` fail on this branch. ``SYNC_THRESH``
+       (context offset 0x2C) is not mapped, and with ``lol_count`` held at
+       65,535 the fourth loss of lock sets no loss-of-lock cause (entries
+       11 and 12).
+     - The tests follow the register changes that are being added. The
+       first three losses of ``lol_irq`` pass. Saturation is reached by a
+       force on the ``osd_ctx`` counter output, not by 65,535 losses.
+   * - 21
+     - The four-at-once target is held on the default build for one
+       channel realization only (``acq_four_full``). The three
+       realizations of ``acq_four`` run on four subcarriers with P = 2,
+       which gets more engine rounds per symbol than P = 8.
+     - More default-build seeds were left out to keep CI time down.

@@ -94,9 +94,37 @@ are listed below.
    * - ``acq_lone``, ``acq_all``, ``acq_all_16qam``, ``acq_four_full``
      - acquisition to TRACK within the targets, measured in symbols, alone,
        two at once (QPSK and 16QAM) and four at once on the default build
+   * - ``acq_lone_r1``, ``acq_lone_r2``, ``acq_four``, ``acq_four_r1``,
+       ``acq_four_r2``
+     - the same targets on channel realizations with other seeds, alone on
+       two subcarriers and four at once on four subcarriers with P = 2
    * - ``isolation``
      - a tracking context's LLR and status streams compared bit for bit
        between two runs that differ only in what the other contexts do
+   * - ``iso_sweep_c0`` to ``iso_sweep_c3``, ``iso_sweep_mod``
+     - the isolation comparison for every context position of a
+       four-subcarrier build, while the others are disabled, enabled, reset,
+       changed in modulation (``iso_sweep_mod`` only), muted, fed noise and
+       left on a leaf that never converges
+   * - ``corner``
+     - one context applies 16QAM at the superframe where its leaf changes,
+       a second is reset and two track, every stream against the model
+   * - ``backoff``
+     - a leaf that never converges backs off for ``backoff_base << k``
+       rounds up to ``backoff_limit``, read through APB and the status
+       stream, while the other acquires; a tracking leaf that goes dark
+       loses lock and acquires again when it returns
+   * - ``resets``
+     - soft reset of every tracking context in traffic, then of every dark
+       context with APB accesses in the ``reset_req`` cycle, the clear
+       cycle and the cycle after it, an input beat in the first cycle after
+       the clear, and ``rst_n`` asserted in an APB access phase
+   * - ``sync_thresh``
+     - ``SYNC_THRESH`` of 65 keeps one context from frame sync while the
+       others acquire at 48, and 48 applied later gives TRACK
+   * - ``lol_irq``
+     - loss-of-lock cause, ``irq`` and W1C over several outages, the last
+       with ``lol_count`` held at 65,535
    * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
@@ -131,13 +159,15 @@ below. A figure in any document names the make target that measured it.
      - ``make test-py`` (model), RTL not measured yet
    * - lone acquisition
      - 32,768 symbols or fewer
-     - ``make test-py`` (model), ``acq_lone`` (RTL)
+     - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
+       ``acq_lone_r2`` (RTL)
    * - four at once
      - 65,536 symbols or fewer
-     - ``make test-py`` (model), ``acq_four_full`` (RTL)
+     - ``make test-py`` (model), ``acq_four_full``, ``acq_four``,
+       ``acq_four_r1``, ``acq_four_r2`` (RTL)
    * - isolation
      - bit-identical LLR and status streams
-     - ``isolation``
+     - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``
 
 4 Invariants
 ============
@@ -157,7 +187,8 @@ The invariants of the requirements are checked as follows.
    * - unwrapped phase continuous except at a pilot slip of exactly pi/2
      - concurrent assertions in ``osd_cpr_phase`` and ``osd_cpr_out``
    * - a context reset changes no other context
-     - concurrent assertions in ``osd_ctx``, ``isolation``, proof in
+     - concurrent assertions in ``osd_ctx``, ``isolation``,
+       ``iso_sweep_c0`` to ``iso_sweep_c3``, ``resets``, proof in
        ``make formal``
 
 5 Corner cases
@@ -181,13 +212,133 @@ The corner cases of the requirements and their tests are listed below.
    * - a gap that splits a phase-search window
      - ``unit-osd_cpr``, ``model_cpr``
    * - modulation change, reset and two tracking at once
-     - not built yet
+     - ``corner`` (known issue)
+   * - a leaf that never converges, a leaf that goes dark
+     - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
 
 6 Builds
 ========
 
-CI runs the default build (four subcarriers, P = 8, 11 taps) in
-``smoke_full``, ``reset_mid_traffic_full`` and ``acq_four_full``, and the
-reduced build of two subcarriers, P = 4 and 7 taps, in the other top-level
-tests. The unit
+CI runs the top-level tests on the three builds below. The unit
 testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between them.
+
+.. list-table:: Top-level builds
+   :header-rows: 1
+
+   * - Build (NSC, P, taps)
+     - Tests
+   * - 4, 8, 11 (default)
+     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``
+   * - 4, 2, 7
+     - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
+       ``corner``, ``resets``
+   * - 2, 4, 7
+     - every other top-level test
+
+Note that the reduced builds take fewer symbols per engine round than the
+default build, because a round has a fixed number of cycles and a beat
+carries ``P`` symbols. A reduced build therefore acquires in fewer symbols,
+and only ``acq_four_full`` holds the default build to the four-at-once
+target.
+
+A case name ``<case>-r<k>`` in the test list is the named case with every
+channel seed moved by 10,000 ``k``. ``run_top.py`` makes it in the build
+folder, at the length given by ``+case_superframes`` (10 superframes
+unless given).
+
+7 Top-level results
+===================
+
+The figures below were measured by ``make test-top`` (``run_top.py``) on
+the tests named. Run times are wall-clock seconds of one core on a shared
+machine, with two tests running at a time, and leave out the build. The
+four-subcarrier build with P = 2 and 7 taps takes about 8 minutes of one
+core to build.
+
+.. list-table:: Acquisition, QPSK at 14 dB, symbols from enable to TRACK
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Symbols
+     - Target
+     - Run time
+   * - ``acq_lone``
+     - 2, 4, 7
+     - 14,268
+     - 32,768
+     - 2 s
+   * - ``acq_lone_r1``
+     - 2, 4, 7
+     - 16,656
+     - 32,768
+     - 3 s
+   * - ``acq_lone_r2``
+     - 2, 4, 7
+     - 13,272
+     - 32,768
+     - 1 s
+   * - ``acq_four``
+     - 4, 2, 7
+     - 16,476 to 25,524
+     - 65,536
+     - 7 s
+   * - ``acq_four_r1``
+     - 4, 2, 7
+     - 16,474 to 25,522
+     - 65,536
+     - 7 s
+   * - ``acq_four_r2``
+     - 4, 2, 7
+     - 14,088 to 24,678
+     - 65,536
+     - 7 s
+
+Every realization of a case keeps its header positions, so the times of
+different seeds lie close together.
+
+The other new tests are listed below with their outcome.
+
+.. list-table:: Isolation, reset and register tests
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Outcome
+     - Run time
+   * - ``iso_sweep_c0``, ``iso_sweep_c1``, ``iso_sweep_c2``
+     - 4, 2, 7
+     - pass, streams bit-identical in both variants
+     - 38 to 47 s
+   * - ``iso_sweep_c3``
+     - 4, 2, 7
+     - known issue, streams bit-identical, model difference on a disturbed
+       lane
+     - 46 s
+   * - ``iso_sweep_mod``
+     - 4, 2, 7
+     - known issue, ``osd_cpr`` model difference at a modulation change
+     - 31 s
+   * - ``corner``
+     - 4, 2, 7
+     - known issue, ``osd_cpr`` model difference at a modulation change
+     - 10 s
+   * - ``resets``
+     - 4, 2, 7
+     - known issue, a soft reset closes a one-beat superframe
+     - 14 s
+   * - ``backoff``
+     - 2, 4, 7
+     - pass, five BACKOFF periods of 4, 8, 16, 16 and 16 rounds, each
+       ending at the expected round tick, and TRACK 14,624 symbols after
+       the dark leaf returns
+     - 16 s
+   * - ``sync_thresh``
+     - 2, 4, 7
+     - known issue, ``SYNC_THRESH`` not mapped on this branch
+     - 6 s
+   * - ``lol_irq``
+     - 2, 4, 7
+     - known issue, three losses raise the cause, the fourth with
+       ``lol_count`` held at 65,535 does not
+     - 3 s
