@@ -110,8 +110,11 @@ failure is reported without failing the run.
        compared one beat late (cycle 33,892, RTL ``sof`` beat, model
        closing beat). ``resets`` shows the same on lane 1 at cycle 41,417,
        after the soft resets of the dark context.
-     - Open. Sections 7.1 and 7.2 of the ``osd_demap`` document decide
-       which side is wrong. The other three positions pass.
+     - Open. The ``osd_demap`` probe finds its output equal to the model
+       in every cycle, and the scoreboard queue holds exactly the model's
+       beats, so the closing beat left ``osd_demap`` and did not reach
+       ``llr_tvalid``. Which cycle it left in is not yet found. The other
+       three positions pass.
    * - 18
      - The row-shift path from the header search through ``osd_ctx`` to
        the engine, and the Rs/4 retry at the spectrum edge, are not run at

@@ -138,7 +138,6 @@ def main():
             case_dirs[name] = cases(out, params, case, length[0] if length else 10)
 
     def one(test):
-        name, params, expect, plusargs = test
         start = time.monotonic()
         name, expect, result = one_test(test)
         return (name, expect, result, time.monotonic() - start)
