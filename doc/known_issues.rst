@@ -104,17 +104,18 @@ failure is reported without failing the run.
      - The model's tracking penalty (entry 5) may change once it follows.
    * - 17
      - ``iso_sweep_c3`` fails in its second variant, although the chosen
-       context's streams match the reference. After an outage of context 2
-       the scoreboard takes from the ``osd_demap`` model a closing beat
-       that the RTL never sends, and every later beat of lane 2 is then
-       compared one beat late (cycle 33,892, RTL ``sof`` beat, model
-       closing beat). ``resets`` shows the same on lane 1 at cycle 41,417,
-       after the soft resets of the dark context.
-     - Open. The ``osd_demap`` probe finds its output equal to the model
-       in every cycle, and the scoreboard queue holds exactly the model's
-       beats, so the closing beat left ``osd_demap`` and did not reach
-       ``llr_tvalid``. Which cycle it left in is not yet found. The other
-       three positions pass.
+       context's streams match the reference. The watchdog of muted
+       context 2 closes its open superframe with a closing beat at cycle
+       17,221, which the port carries and the ``osd_demap`` model also
+       gives. The scoreboard checks a closing beat by the stream rules and
+       returns before it takes the model's beat, so that beat stays queued
+       and every later beat of lane 2 is compared one beat late (cycle
+       33,892, port ``sof`` beat, queued closing beat). ``resets`` shows
+       the same on lane 1 after the closing beat of entry 19.
+     - A testbench fault in the scoreboard's LLR check, which must take
+       and compare the model's beat for a closing beat too. The other
+       three positions pass because no closing beat is followed by more
+       beats on a compared lane.
    * - 18
      - The row-shift path from the header search through ``osd_ctx`` to
        the engine, and the Rs/4 retry at the spectrum edge, are not run at

@@ -312,8 +312,8 @@ The other new tests are listed below with their outcome.
      - 38 to 47 s
    * - ``iso_sweep_c3``
      - 4, 2, 7
-     - known issue, streams bit-identical, model difference on a disturbed
-       lane
+     - known issue, streams bit-identical, scoreboard fault after a
+       closing beat on a disturbed lane
      - 46 s
    * - ``iso_sweep_mod``
      - 4, 2, 7
