@@ -126,15 +126,18 @@ failure is reported without failing the run.
        an ``osd_tr`` boundary, while the LLR stream still sends the
        previous superframe. When the next superframe's ``sof`` beat follows
        its TLAST without a gap, that beat is sent, and the clear then
-       closes the new superframe with a closing beat. Lane 1 shows TLAST
-       at cycle 24,612, ``sof`` at 24,613, the closing beat at 24,614 and a
-       status record with ``cut`` set and ``sf_count`` 1.
+       closes the new superframe with a closing beat. At the ``osd_demap``
+       output of lane 1, TLAST is in cycle 28,805, ``ctl.clear`` and the
+       next ``sof`` beat in 28,806 and the closing beat in 28,807, followed
+       by a status record with ``cut`` set and ``sf_count`` 1.
      - The interface specification (section 11.4) clears the context when
        the superframe being sent ends, so no superframe should be opened
        and cut. The ``osd_ctx`` rule (clear in the cycle after
-       ``llr_open`` is low) allows the race, so the RTL and the two
-       documents must be brought together. Contexts whose superframes are
-       separated by an input gap pass.
+       ``llr_open`` is low) and the ``osd_demap`` closing-beat rule give
+       exactly this, and the ``osd_demap`` model agrees with the RTL, so
+       the unit documents, the models and the RTL must follow the
+       interface specification. Contexts whose superframes are separated
+       by an input gap pass.
    * - 20
      - ``sync_thresh`` and ``lol_irq`` fail on this branch. ``SYNC_THRESH``
        (context offset 0x2C) is not mapped, and with ``lol_count`` held at
