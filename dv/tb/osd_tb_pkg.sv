@@ -1699,6 +1699,40 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // resets: soft reset of every context in traffic, reset during a transfer
     // -------------------------------------------------------------------------
+    // rst_n asserted in an APB access phase with traffic running: the
+    // transfer is held and completes at R + 1 against the reset values
+    task reset_in_transfer();
+      apb.write(osd_regmap::BACKOFF, 32'h0000_0301);
+      @(negedge vif.clk);
+      apb_vif.psel    = 1'b1;
+      apb_vif.penable = 1'b0;
+      apb_vif.pwrite  = 1'b0;
+      apb_vif.paddr   = osd_regmap::BACKOFF;
+      @(negedge vif.clk);
+      apb_vif.penable = 1'b1;
+      #(rng.range(1, CLK_PERIOD / 2 - 1));
+      vif.rst_n = 1'b0;
+      sb.reset();
+      #1;
+      if (apb_vif.pready) osd_log::fail("resets: PREADY high after rst_n fell");
+      wait_cycles(longint'(rng.range(2, 12)));
+      check_quiet("resets: in reset");
+      @(posedge vif.clk);
+      #(rng.range(1, CLK_PERIOD - 1));
+      vif.rst_n = 1'b1;
+      @(posedge vif.clk);
+      @(negedge vif.clk);
+      edge_r = vif.cycle + 1;
+      if (apb_vif.pready) osd_log::fail("resets: PREADY high before edge R");
+      @(negedge vif.clk);
+      if (!apb_vif.pready || apb_vif.pslverr || apb_vif.prdata != 32'h0000_0604)
+        osd_log::fail($sformatf("resets: held read of BACKOFF at R + 1: PREADY %0d PSLVERR %0d data %h",
+                                apb_vif.pready, apb_vif.pslverr, apb_vif.prdata));
+      @(negedge vif.clk);
+      apb.idle();
+      check_reset_values();
+    endtask
+
     task test_resets();
       bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
       longint unsigned start_beats[4];
@@ -1708,6 +1742,10 @@ package osd_tb_pkg;
       bit              err;
       int unsigned     waits;
       longint unsigned w;
+
+      enable_set(all, start_beats);
+      wait_cycles(sf_cycles());
+      reset_in_transfer();
 
       apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
       enable_set(all, start_beats);
@@ -1818,36 +1856,6 @@ package osd_tb_pkg;
         end
       end
 
-      // rst_n asserted in an access phase: held, then completed at R + 1
-      // against the reset values
-      apb.write(osd_regmap::BACKOFF, 32'h0000_0301);
-      @(negedge vif.clk);
-      apb_vif.psel    = 1'b1;
-      apb_vif.penable = 1'b0;
-      apb_vif.pwrite  = 1'b0;
-      apb_vif.paddr   = osd_regmap::BACKOFF;
-      @(negedge vif.clk);
-      apb_vif.penable = 1'b1;
-      #(rng.range(1, CLK_PERIOD / 2 - 1));
-      vif.rst_n = 1'b0;
-      sb.reset();
-      #1;
-      if (apb_vif.pready) osd_log::fail("resets: PREADY high after rst_n fell");
-      wait_cycles(longint'(rng.range(2, 12)));
-      @(posedge vif.clk);
-      #(rng.range(1, CLK_PERIOD - 1));
-      vif.rst_n = 1'b1;
-      @(posedge vif.clk);
-      @(negedge vif.clk);
-      edge_r = vif.cycle + 1;
-      if (apb_vif.pready) osd_log::fail("resets: PREADY high before edge R");
-      @(negedge vif.clk);
-      if (!apb_vif.pready || apb_vif.pslverr || apb_vif.prdata != 32'h0000_0604)
-        osd_log::fail($sformatf("resets: held read of BACKOFF at R + 1: PREADY %0d PSLVERR %0d data %h",
-                                apb_vif.pready, apb_vif.pslverr, apb_vif.prdata));
-      @(negedge vif.clk);
-      apb.idle();
-      check_reset_values();
     endtask
 
     // -------------------------------------------------------------------------
