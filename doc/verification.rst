@@ -325,8 +325,10 @@ The other new tests are listed below with their outcome.
      - 10 s
    * - ``resets``
      - 4, 2, 7
-     - known issue, a soft reset closes a one-beat superframe
-     - 14 s
+     - known issue. The reset in an access phase and every check of
+       context 0 pass, and the soft resets of contexts 1 and 2 open and
+       cut a one-beat superframe
+     - 24 s
    * - ``backoff``
      - 2, 4, 7
      - pass, five BACKOFF periods of 4, 8, 16, 16 and 16 rounds, each
