@@ -116,7 +116,7 @@ test: test-unit test-py test-top
 # Every unit and top-level build carries line and cover-point counters, so
 # this target only merges what make test left behind. No data is a failure.
 COV_DIR      := $(BUILD)/coverage
-COV_DATA      = $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/*.dat)
+COV_DATA      = $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*.dat)
 
 coverage:
 	mkdir -p $(COV_DIR)

@@ -63,6 +63,7 @@ def build(out, params, jobs):
                     f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}"]
     exe = mdir / f"V{top}"
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+           "--coverage-line", "--coverage-user",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
            "-CFLAGS", f"-std=c++17 -O1 -I{ROOT}/dv/model/cpp",
            "--top-module", top, *generics, "-Mdir", str(mdir),
@@ -105,6 +106,8 @@ def reseeded_case(name, nsc, p, folder, superframes):
 
 
 def run(exe, args, log):
+    # Every run keeps its own coverage counts for make coverage
+    args = [*args, f"+verilator+coverage+file+{log.with_suffix('.dat')}"]
     with open(log, "w") as f:
         subprocess.run([str(exe), *args], cwd=exe.parent, stdout=f, stderr=subprocess.STDOUT)
     return any(line.startswith("TEST PASSED") for line in log.read_text().splitlines())
