@@ -2,9 +2,9 @@
 # =============================================================================
 # run_top.py : build tb_osd and run the top-level test list
 # =============================================================================
-"""Runs dv/tests/top.list, or the tests named on the command line.
+"""Runs dv/tests/top.list or the lists given, or the tests named on the command line.
 
-    python3 dv/tb/run_top.py --build build/top [--jobs 2] [test ...]
+    python3 dv/tb/run_top.py --build build/top [--jobs 2] [--list FILE ...] [test ...]
 
 Each parameter set of the list is built once.  Case files are made by
 dv/tests/gen_cases.py for that set in the build folder.  The isolation test
@@ -24,9 +24,9 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
-def read_list():
+def read_list(path):
     tests = []
-    for line in (ROOT / "dv" / "tests" / "top.list").read_text().splitlines():
+    for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         name, build, expect, *plusargs = line.split()
@@ -89,10 +89,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "top")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--list", type=pathlib.Path, action="append",
+                        help="test list, repeatable, top.list when none is given")
     parser.add_argument("tests", nargs="*")
     opts = parser.parse_args()
     out = opts.build.resolve()
-    tests = [t for t in read_list() if not opts.tests or t[0] in opts.tests]
+    lists = opts.list or [ROOT / "dv" / "tests" / "top.list"]
+    tests = [t for path in lists for t in read_list(path) if not opts.tests or t[0] in opts.tests]
     # Two builds at a time with half the jobs each, the largest first, so the
     # long default build starts at once and the small ones fill in beside it
     def size(params):
