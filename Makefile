@@ -17,7 +17,7 @@ VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top cases frames $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -95,6 +95,11 @@ cases:
 # -----------------------------------------------------------------------------
 test-top:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS)
+
+# Parameter sweep, CI builds and the rest
+test-sweep:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/sweep --jobs $(JOBS) \
+	  --list dv/tests/sweep_ci.list --list dv/tests/sweep.list
 
 test: test-unit test-py test-top
 
