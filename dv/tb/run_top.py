@@ -124,6 +124,10 @@ def main():
     out = opts.build.resolve()
     lists = opts.list or [ROOT / "dv" / "tests" / "top.list"]
     tests = [t for path in lists for t in read_list(path) if not opts.tests or t[0] in opts.tests]
+    unknown = sorted(set(opts.tests) - {t[0] for t in tests})
+    if unknown or not tests:
+        print(f"top: no test named {' '.join(unknown)}" if unknown else "top: no test selected")
+        return 1
     # Two builds at a time with half the jobs each, the largest first, so the
     # long default build starts at once and the small ones fill in beside it
     def size(params):
