@@ -12,6 +12,7 @@ rtl/osd_tr_buf.sv
 rtl/osd_tr_interp.sv
 rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
+rtl/osd_mimo_slice.sv
 rtl/osd_mimo.sv
 rtl/osd_cpr_window.sv
 rtl/osd_cpr_phase.sv

@@ -38,23 +38,11 @@ module osd_mimo
   localparam int unsigned HIST = NTAPS - 1;
   localparam int unsigned EXT = HIST + 2 * P;
   localparam int unsigned HALF_P = P / 2;
-  localparam int unsigned PROD_W = SMP_W + TAP_W;
-  localparam int unsigned SUM1_N = NTAPS;
-  localparam int unsigned SUM2_N = (SUM1_N + 3) / 4;
-  localparam int unsigned SUM3_N = (SUM2_N + 3) / 4;
-  localparam int unsigned SUM4_N = (SUM3_N + 3) / 4;
-  localparam int unsigned SUM1_W = PROD_W + 2;
-  localparam int unsigned SUM2_W = SUM1_W + 2;
-  localparam int unsigned SUM3_W = SUM2_W + 2;
-  localparam int unsigned ACC_W = SUM3_W + 2;
-  localparam int unsigned RND_W = ACC_W - TAP_FRAC;
+  localparam int unsigned SMP_SUM_W = SMP_W + 1;
+  localparam int unsigned TAP_SUM_W = TAP_W + 1;
   localparam int unsigned STAGES = MIMO_LAT;
 
   localparam logic [BEAT_IDX_W-1:0] PICK_MASK = BEAT_IDX_W'(HALF_P - 1);
-
-  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (TAP_FRAC - 1);
-  localparam logic signed [RND_W-1:0] SYM_MAX = RND_W'((1 << (SYM_W - 1)) - 1);
-  localparam logic signed [RND_W-1:0] SYM_MIN = -RND_W'(1 << (SYM_W - 1));
 
   typedef osd_tap_t [3:0][NTAPS-1:0] bank_t;
 
@@ -219,189 +207,87 @@ module osd_mimo
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: real products
+  // Stage 2 inputs: taps of the beat's bank and pre-added terms
   // ---------------------------------------------------------------------------
-  // Indexed [out pol][symbol][in pol][tap], filter 2*out + in
-  bank_t                                                s1_taps;
-  logic signed [1:0][P-1:0][1:0][NTAPS-1:0][PROD_W-1:0] prod_rr;
-  logic signed [1:0][P-1:0][1:0][NTAPS-1:0][PROD_W-1:0] prod_ii;
-  logic signed [1:0][P-1:0][1:0][NTAPS-1:0][PROD_W-1:0] prod_ri;
-  logic signed [1:0][P-1:0][1:0][NTAPS-1:0][PROD_W-1:0] prod_ir;
+  bank_t                                       s1_taps;
+  logic signed [3:0][NTAPS-1:0][TAP_SUM_W-1:0] s1_tap_diff;
+  logic signed [3:0][NTAPS-1:0][TAP_SUM_W-1:0] s1_tap_sum;
+  logic signed [1:0][  EXT-1:0][SMP_SUM_W-1:0] s1_smp_sum;
 
   assign s1_taps = bank[stage_tag[1].bank];
 
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int j = 0; j < P; j++) begin
+  always_comb begin
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < NTAPS; k++) begin
+        s1_tap_diff[f][k] = TAP_SUM_W'($signed(s1_taps[f][k].im)) -
+            TAP_SUM_W'($signed(s1_taps[f][k].re));
+        s1_tap_sum[f][k] = TAP_SUM_W'($signed(s1_taps[f][k].im)) +
+            TAP_SUM_W'($signed(s1_taps[f][k].re));
+      end
+    end
+    for (int q = 0; q < 2; q++) begin
+      for (int n = 0; n < EXT; n++) begin
+        s1_smp_sum[q][n] = SMP_SUM_W'($signed(s1_ext[q][n].re)) +
+            SMP_SUM_W'($signed(s1_ext[q][n].im));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 2 to 8: one slice per output polarization and symbol
+  // ---------------------------------------------------------------------------
+  osd_sym_t [1:0][P-1:0] eq_sym;
+
+  for (genvar o = 0; o < 2; o++) begin : g_out
+    for (genvar j = 0; j < P; j++) begin : g_sym
+      osd_smp_t    [1:0][NTAPS-1:0]                slice_smp;
+      logic signed [1:0][NTAPS-1:0][SMP_SUM_W-1:0] slice_smp_sum;
+      logic signed [1:0][NTAPS-1:0][    TAP_W-1:0] slice_tap_re;
+      logic signed [1:0][NTAPS-1:0][TAP_SUM_W-1:0] slice_tap_diff;
+      logic signed [1:0][NTAPS-1:0][TAP_SUM_W-1:0] slice_tap_sum;
+
+      // Filter 2o + q from input polarization q
+      always_comb begin
         for (int q = 0; q < 2; q++) begin
           for (int k = 0; k < NTAPS; k++) begin
-            prod_rr[o][j][q][k] <= $signed(
-                s1_ext[q][HIST+2*j-k].re
-            ) * $signed(
-                s1_taps[2*o+q][k].re
-            );
-            prod_ii[o][j][q][k] <= $signed(
-                s1_ext[q][HIST+2*j-k].im
-            ) * $signed(
-                s1_taps[2*o+q][k].im
-            );
-            prod_ri[o][j][q][k] <= $signed(
-                s1_ext[q][HIST+2*j-k].re
-            ) * $signed(
-                s1_taps[2*o+q][k].im
-            );
-            prod_ir[o][j][q][k] <= $signed(
-                s1_ext[q][HIST+2*j-k].im
-            ) * $signed(
-                s1_taps[2*o+q][k].re
-            );
+            slice_smp[q][k]      = s1_ext[q][HIST+2*j-k];
+            slice_smp_sum[q][k]  = s1_smp_sum[q][HIST+2*j-k];
+            slice_tap_re[q][k]   = s1_taps[2*o+q][k].re;
+            slice_tap_diff[q][k] = s1_tap_diff[2*o+q][k];
+            slice_tap_sum[q][k]  = s1_tap_sum[2*o+q][k];
           end
         end
       end
+
+      osd_mimo_slice #(
+          .CFG(CFG)
+      ) u_slice (
+          .clk     (clk),
+          .smp     (slice_smp),
+          .smp_sum (slice_smp_sum),
+          .tap_re  (slice_tap_re),
+          .tap_diff(slice_tap_diff),
+          .tap_sum (slice_tap_sum),
+          .sym     (eq_sym[o][j])
+      );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: complex products and pair sums
+  // Output
   // ---------------------------------------------------------------------------
-  // Indexed [out pol][symbol][re, im][term]
-  logic signed [1:0][P-1:0][1:0][SUM1_N-1:0][SUM1_W-1:0] sum1;
-
-  function automatic logic signed [SUM1_W-1:0] wide1(input logic [PROD_W-1:0] value);
-    return SUM1_W'($signed(value));
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int j = 0; j < P; j++) begin
-        for (int m = 0; m < SUM1_N; m++) begin
-          sum1[o][j][0][m] <= (wide1(
-              prod_rr[o][j][0][m]
-          ) - wide1(
-              prod_ii[o][j][0][m]
-          )) + (wide1(
-              prod_rr[o][j][1][m]
-          ) - wide1(
-              prod_ii[o][j][1][m]
-          ));
-          sum1[o][j][1][m] <= (wide1(
-              prod_ri[o][j][0][m]
-          ) + wide1(
-              prod_ir[o][j][0][m]
-          )) + (wide1(
-              prod_ri[o][j][1][m]
-          ) + wide1(
-              prod_ir[o][j][1][m]
-          ));
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stages 4 to 6: adder tree, four terms per stage
-  // ---------------------------------------------------------------------------
-  logic signed [1:0][P-1:0][1:0][SUM2_N-1:0][SUM2_W-1:0] sum2;
-  logic signed [1:0][P-1:0][1:0][SUM3_N-1:0][SUM3_W-1:0] sum3;
-  logic signed [1:0][P-1:0][1:0][ ACC_W-1:0]             acc;
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int j = 0; j < P; j++) begin
-        for (int c = 0; c < 2; c++) begin
-          for (int m = 0; m < SUM2_N; m++) begin
-            sum2[o][j][c][m] <= tree4_sum2(sum1[o][j][c], m);
-          end
-          for (int m = 0; m < SUM3_N; m++) begin
-            sum3[o][j][c][m] <= tree4_sum3(sum2[o][j][c], m);
-          end
-          acc[o][j][c] <= tree4_acc(sum3[o][j][c]);
-        end
-      end
-    end
-  end
-
-  function automatic logic signed [SUM2_W-1:0] tree4_sum2(
-      input logic signed [SUM1_N-1:0][SUM1_W-1:0] terms, input int group);
-    logic signed [SUM2_W-1:0] total;
-    total = '0;
-    for (int n = 4 * group; n < 4 * group + 4; n++) begin
-      if (n < SUM1_N) begin
-        total = total + SUM2_W'($signed(terms[n]));
-      end
-    end
-    return total;
-  endfunction
-
-  function automatic logic signed [SUM3_W-1:0] tree4_sum3(
-      input logic signed [SUM2_N-1:0][SUM2_W-1:0] terms, input int group);
-    logic signed [SUM3_W-1:0] total;
-    total = '0;
-    for (int n = 4 * group; n < 4 * group + 4; n++) begin
-      if (n < SUM2_N) begin
-        total = total + SUM3_W'($signed(terms[n]));
-      end
-    end
-    return total;
-  endfunction
-
-  function automatic logic signed [ACC_W-1:0] tree4_acc(
-      input logic signed [SUM3_N-1:0][SUM3_W-1:0] terms);
-    logic signed [ACC_W-1:0] total;
-    total = '0;
-    for (int n = 0; n < SUM3_N; n++) begin
-      total = total + ACC_W'($signed(terms[n]));
-    end
-    return total;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Stage 7: rounding
-  // ---------------------------------------------------------------------------
-  logic signed [1:0][P-1:0][1:0][RND_W-1:0] rnd;
-
-  always_ff @(posedge clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int j = 0; j < P; j++) begin
-        for (int c = 0; c < 2; c++) begin
-          rnd[o][j][c] <= RND_W'(($signed(acc[o][j][c]) + ROUND_HALF) >>> TAP_FRAC);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 8: saturation and output
-  // ---------------------------------------------------------------------------
-  osd_tag_t         eq_tag_q;
-  osd_sym_t [P-1:0] eq_x_q;
-  osd_sym_t [P-1:0] eq_y_q;
-
-  function automatic logic signed [SYM_W-1:0] saturate(input logic signed [RND_W-1:0] value);
-    if (value > SYM_MAX) begin
-      return SYM_MAX[SYM_W-1:0];
-    end else if (value < SYM_MIN) begin
-      return SYM_MIN[SYM_W-1:0];
-    end
-    return value[SYM_W-1:0];
-  endfunction
+  osd_tag_t eq_tag_q;
 
   always_ff @(posedge clk) begin
     eq_tag_q <= stage_tag[STAGES-1];
-    for (int j = 0; j < P; j++) begin
-      eq_x_q[j].re <= saturate(rnd[0][j][0]);
-      eq_x_q[j].im <= saturate(rnd[0][j][1]);
-      eq_y_q[j].re <= saturate(rnd[1][j][0]);
-      eq_y_q[j].im <= saturate(rnd[1][j][1]);
-    end
   end
 
   always_comb begin
     eq_beat       = '0;
     eq_beat.valid = stage_valid[STAGES];
     eq_beat.tag   = eq_tag_q;
-    eq_beat.x     = eq_x_q;
-    eq_beat.y     = eq_y_q;
+    eq_beat.x     = eq_sym[0];
+    eq_beat.y     = eq_sym[1];
   end
 
 `ifndef SYNTHESIS
@@ -413,8 +299,6 @@ module osd_mimo
     else $fatal(1, "osd_mimo: ntaps %0d out of range", NTAPS);
     assert (P == 2 || P == 4 || P == 8)
     else $fatal(1, "osd_mimo: p %0d out of range", P);
-    assert (SUM4_N == 1)
-    else $fatal(1, "osd_mimo: adder tree too shallow");
   end
 
   // No filter block mixes tap banks

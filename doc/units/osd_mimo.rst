@@ -21,6 +21,12 @@ enters.
 The unit also exports, for every beat, the windows of two symbol positions
 to the update engine.
 
+The arithmetic is split into ``2P`` slices (``osd_mimo_slice``), one for each
+output polarization and symbol position. A slice holds the ``2 x NTAPS``
+complex products of one output symbol, its adder tree, the rounding and the
+saturation. The top module keeps the tap banks, the sample history, the
+window export, the tag pipeline and the terms that the slices share.
+
 2 Ports
 =======
 
@@ -208,15 +214,30 @@ Gaps pass through unchanged. The pipeline is shown below.
    * - ``t + 1``
      - extended samples registered, ``win`` valid, taps read
    * - ``t + 2``
-     - real products, 10 x 12 bits
+     - three real products per complex tap
    * - ``t + 3``
-     - complex products and sums of pairs
+     - complex products, summed over both input polarizations
    * - ``t + 4`` to ``t + 6``
      - adder tree, four terms to one per stage
    * - ``t + 7``
      - rounding
    * - ``t + 8``
      - saturation, ``eq_beat`` valid
+
+Each complex product uses three real multipliers. For a sample
+``a + jb`` and a tap ``c + jd`` the slice forms ``c(a + b)``, ``a(d - c)``
+and ``b(c + d)``, and then
+
+.. code-block:: text
+
+   re = c(a + b) - b(c + d) = ac - bd
+   im = c(a + b) + a(d - c) = ad + bc
+
+The pre-added terms ``a + b`` (11 bits), ``d - c`` and ``c + d`` (13 bits)
+are formed once in the top module in the tap-reading stage, from the
+registered samples and the taps of the beat's bank, and every slice takes
+them from there. Each of the three products is exact in 23 bits, so the
+result equals that of the four-product form of section 3.2 bit for bit.
 
 6 Assertions
 ============
@@ -240,6 +261,9 @@ The unit checks the following properties in simulation.
    * - ``eq_beat.valid`` follows an accepted beat by ``MIMO_LAT`` cycles with
        no clear in between
      - fixed latency
+   * - the complex sums of every slice equal the four-product form of its
+       inputs two cycles earlier
+     - three-product form is exact
 
 7 Verification
 ==============
@@ -266,18 +290,18 @@ saturated and unsaturated outputs are checked.
      - Resets
      - Mismatches
    * - P = 8, 11 taps
-     - 15,813
-     - 1,150
-     - 268
-     - 36
-     - 12
+     - 15,374
+     - 1,355
+     - 327
+     - 57
+     - 10
      - 0
    * - P = 2, 7 taps
-     - 15,529
-     - 1,495
-     - 405
-     - 44
-     - 8
+     - 16,364
+     - 1,331
+     - 270
+     - 31
+     - 9
      - 0
    * - P = 4, 21 taps
      - 16,309
