@@ -17,6 +17,11 @@ size, keeps the first instance of the unit (lane 0 for a lane unit) and
 synthesizes it flattened. ``make synth`` keeps the hierarchy and points every
 lane at the module of lane 0, so the lane is synthesized once.
 
+Modules named in ``SYN_KEEP`` are treated the same way in both targets.
+Every instance is pointed at one module, which is kept as a level of
+hierarchy and mapped once, also inside a flattened unit. The default is
+``osd_mimo_slice``, so the 2P slices of ``osd_mimo`` are built as one.
+
 2 Constraints
 =============
 
@@ -84,6 +89,8 @@ The make targets and their variables are listed below. Results go to
      - one-pass ABC mapping for units too large for the speed script
    * - ``SYN_STUBS="osd_tr ..."``
      - full build with the named units linked from their own runs
+   * - ``SYN_KEEP="osd_mimo_slice ..."``
+     - modules built once and kept as hierarchy (default ``osd_mimo_slice``)
 
 4 Results per unit
 ==================
@@ -92,9 +99,11 @@ Each unit was synthesized alone at the default size (four subcarriers, P = 8,
 11 taps) with ``make synth-unit UNIT=<unit>`` and timed at 2,500 ps at the
 slow corner. The lane units (``osd_tr``, ``osd_mimo``, ``osd_demap``) and
 ``osd_regs`` are the committed RTL, ``osd_ctx`` the committed RTL before its
-latest changes. Cells are mapped standard cells, area is the cell area in
-square micrometres and slack is the worst setup slack over register data
-pins and outputs. The results are listed below.
+latest changes. ``osd_mimo`` was run with its slices kept as one module
+(``SYN_KEEP`` default) and the other units flattened. Cells are mapped
+standard cells, area is the cell area in square micrometres and slack is
+the worst setup slack over register data pins and outputs. The results are
+listed below.
 
 .. list-table:: Synthesis results at WC, 2,500 ps
    :header-rows: 1
@@ -112,11 +121,11 @@ pins and outputs. The results are listed below.
      -
      - 511,343 generic cells before mapping, mapping not finished after 60 min
    * - ``osd_mimo``
-     - not finished
-     -
-     -
-     -
-     - 1,402,650 generic cells before mapping, mapping not finished after 60 min
+     - 1,140,729
+     - 136,891
+     - 42,076
+     - +287.0
+     - 28 min 27 s, 1,973 MB
    * - ``osd_tr_interp`` (part of ``osd_tr``, ``SYN_ABC=fast``)
      - 192,411
      - 24,647
@@ -160,6 +169,59 @@ pins and outputs. The results are listed below.
      -
      -
 
+The ``osd_mimo`` figures split into the top module and its 16 slices as
+listed below. The top module holds the tap banks, the sample history, the
+window export and the shared pre-added terms. The reduced build (one
+subcarrier, P = 2, 7 taps) is given for scale and was measured with
+``make synth-unit UNIT=osd_mimo NSC=1 P=2 NTAPS=7``.
+
+.. list-table:: osd_mimo by module at WC, 2,500 ps
+   :header-rows: 1
+
+   * - Build
+     - Module
+     - Instances
+     - Cells each
+     - Area each
+     - Flops each
+   * - default
+     - ``osd_mimo_slice``
+     - 16
+     - 69,737
+     - 8,322
+     - 2,352
+   * - default
+     - ``osd_mimo`` without slices
+     - 1
+     - 24,937
+     - 3,742
+     - 4,444
+   * - default
+     - ``osd_mimo``, one lane
+     - 1
+     - 1,140,729
+     - 136,891
+     - 42,076
+   * - reduced
+     - ``osd_mimo_slice``
+     - 4
+     - 44,555
+     - 5,342
+     - 1,550
+   * - reduced
+     - ``osd_mimo``, one lane
+     - 1
+     - 192,782
+     - 23,426
+     - 8,316
+
+The worst ``osd_mimo`` path runs from the bank select of the tap-reading
+stage through the tap multiplexer and the tap pre-add into a slice
+multiplier. Every tap bit there drives the multipliers of eight slices and
+is not buffered before placement, so this path is the first to check after
+layout. The reduced build times at +642.1 ps. STA of the default build took
+2 min 27 s and 4,113 MB.
+
 No setup path fails in the units that finished. The worst path of each is
 given below.
 
@@ -176,6 +238,11 @@ given below.
      - ``step_a_q``
      - position compare of the window step
      - +825.9
+   * - ``osd_mimo``
+     - ``stage_tag[1].bank``
+     - ``u_slice.prod_by_re``
+     - bank select of the taps, tap pre-add, 10 x 13 multiply
+     - +287.0
    * - ``osd_demap``
      - ``u_sym.scale_q``
      - ``u_sym.product_q``
@@ -214,5 +281,7 @@ The figures above decide the split for ``make pnr``. ``osd_mimo`` and
 ``osd_tr`` (its interpolator alone is 192,000 cells) are each far above
 40,000 cells at the default size and go to
 layout at the reduced size (one subcarrier, P = 2, 7 taps) or alone.
+``osd_mimo`` holds 1.14 million cells per lane at the default size, and one
+of its slices alone (70,000 cells) is above the limit too.
 ``osd_demap`` at 92,000 cells is also above the limit at full size, while
 ``osd_ctx`` and ``osd_regs`` fit in one layout run together.

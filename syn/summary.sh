@@ -12,8 +12,14 @@ for step in yosys sta; do
   printf '%-6s wall %-10s peak %6d MB\n' "$step" "$wall" $((rss / 1024))
 done
 
-# Cells
-grep -m1 -E '^ +[0-9]+ +[0-9.E+-]+ +cells$|Number of cells' "$out/stat.txt" | sed 's/^ */cells  /'
+# Cells, the last count being the whole design when hierarchy is kept
+grep -E '^ +[0-9]+ +[0-9.E+-]+ +cells$|Number of cells' "$out/stat.txt" | tail -n 1 | sed 's/^ */cells  /'
+if grep -q '=== design hierarchy ===' "$out/stat.txt"; then
+  echo "cells and area per module, submodules included"
+  awk '/=== design hierarchy ===/ {on = 1; next}
+       on && /^ +[0-9]+ +[0-9.E+-]+ +[^ ]+$/ {printf "  %10d %12s  %s\n", $1, $2, $3; seen = 1; next}
+       on && seen && /^ *$/ {exit}' "$out/stat.txt"
+fi
 
 # Slack on data pins and outputs
 slack=$(grep -m1 -E 'slack \((VIOLATED|MET)\)' "$out/setup_paths.txt" || true)

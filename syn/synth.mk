@@ -28,6 +28,9 @@ SYN_EXTRA    ?= $(filter-out $(shell cat $(SYN_ROOT)/rtl/osd.f) rtl/osd_types.sv
 SYN_PERIOD   ?= 2500
 SYN_ABC      ?= speed
 
+# Modules built once and kept as hierarchy, also inside a flattened unit
+SYN_KEEP     ?= osd_mimo_slice
+
 # Units left as black boxes in the full build and linked from synth-unit runs
 SYN_STUBS    ?=
 SYN_NETLISTS ?= $(foreach u,$(SYN_STUBS),$(abspath $(BUILD))/synth/$(u)_nsc$(NSC)_p$(P)_t$(NTAPS)/netlist.v)
@@ -43,7 +46,8 @@ SYN_ENV       = TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) SYN_ROOT=$(SYN_ROOT) \
                 SYN_PERIOD=$(SYN_PERIOD) SYN_ABC=$(SYN_ABC) SYN_LIBS="$(SYN_LIBS)" \
                 SYN_DONT_USE="$(SYN_DONT_USE)" SYN_EXTRA="$(SYN_EXTRA)" \
                 SYN_SDC=$(CURDIR)/syn/constraint.sdc \
-                SYN_STUBS="$(SYN_STUBS)" SYN_NETLISTS="$(SYN_NETLISTS)"
+                SYN_STUBS="$(SYN_STUBS)" SYN_NETLISTS="$(SYN_NETLISTS)" \
+                SYN_KEEP="$(SYN_KEEP)"
 
 define syn_run
 	mkdir -p $(SYN_OUT)
@@ -62,7 +66,7 @@ synth:
 	$(syn_run)
 
 # -----------------------------------------------------------------------------
-# One unit cut out of osd_top, flattened
+# One unit cut out of osd_top, flattened but for SYN_KEEP
 # -----------------------------------------------------------------------------
 synth-unit:
 	$(syn_run)

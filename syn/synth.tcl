@@ -16,6 +16,7 @@ set libs      $::env(SYN_LIBS)
 set dont_use  $::env(SYN_DONT_USE)
 set extra     [expr {[info exists ::env(SYN_EXTRA)] ? $::env(SYN_EXTRA) : ""}]
 set stubs     [expr {[info exists ::env(SYN_STUBS)] ? $::env(SYN_STUBS) : ""}]
+set keep      [expr {[info exists ::env(SYN_KEEP)] ? $::env(SYN_KEEP) : ""}]
 set kogge     $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 
 set sources [list]
@@ -63,6 +64,26 @@ foreach m [split [string trim [tee -q -s result.string select -list-mod osd_lane
 }
 hierarchy -top osd_top
 
+# Modules named in SYN_KEEP are built once and kept as hierarchy, also in a
+# flattened unit. Their instances must all have the same parameters.
+foreach name $keep {
+  set first ""
+  foreach m [lsort [split [string trim [tee -q -s result.string select -list-mod "$name\$*"]] "\n"]] {
+    if {$m eq ""} {
+      continue
+    }
+    if {$first eq ""} {
+      set first $m
+    }
+    chtype -map $m $name
+  }
+  if {$first ne ""} {
+    yosys rename $first $name
+    setattr -mod -set keep_hierarchy 1 $name
+  }
+}
+hierarchy -top osd_top
+
 # Units named in SYN_STUBS are left as black boxes under their plain names,
 # to be linked with their own netlists from synth-unit.
 foreach stub $stubs {
@@ -94,8 +115,8 @@ if {$unit ne "osd_top"} {
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-# A unit is flattened, the full build keeps every module so each lane module
-# is mapped once and counted per unit.
+# A unit is flattened but for the modules of SYN_KEEP, the full build keeps
+# every module so each lane module is mapped once and counted per unit.
 set synth_args [list -booth -noabc -extra-map $kogge]
 if {$unit ne "osd_top"} {
   lappend synth_args -flatten
