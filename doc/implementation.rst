@@ -266,13 +266,16 @@ the flop hold time. These paths are repaired by the layout flow.
 5 Full build
 ============
 
-``make synth`` elaborates the full default build and reaches the coarse
-optimization of the kept hierarchy in about 7 minutes. The run was stopped
-there because the host had less than 2 GB of free memory, and it has not
-been repeated. The MIMO alone holds 1.4 million generic cells before
-mapping, so the full build is not expected to map within an hour with the
-flow's speed script. ``make synth SYN_STUBS="<units>"`` links the full build
-from the unit netlists instead, and has not been run either.
+``make synth`` was run on the full default build with the lane and the
+MIMO slices each built once (``SYN_KEEP`` default). Elaboration, the coarse
+generic synthesis and the memory report finished after 31 minutes at a
+peak of 3.1 GB. The run was stopped after 59 minutes in the technology
+mapping of the generic synthesis (the ``techmap`` step before flop mapping
+and ABC), when its memory passed 11 GB, so it gives no cell counts or
+paths per unit. Every other repeated module (the symbol slices of
+``osd_demap`` and the sums of ``osd_upd``, for example) is still mapped
+once per instance in this target. ``make synth SYN_STUBS="<units>"``
+links the full build from the unit netlists instead, and has not been run.
 
 6 Layout split
 ==============
