@@ -26,7 +26,7 @@ SEED_TEXT = "osd mutants draw"
 
 UNITS = ["osd_tr", "osd_mimo", "osd_cpr", "osd_demap", "osd_upd", "osd_acq",
          "osd_ctx", "osd_regs"]
-SINGLE_FILE_UNITS = {"osd_mimo", "osd_regs"}
+SINGLE_FILE_UNITS = {"osd_regs"}
 EXCLUDED = re.compile(r"(_pkg\.sv$|^osd_types|^osd_lane|^osd_top)")
 
 OPERATORS = ["cond_invert", "logic_swap", "cmp_change", "const_plus1",

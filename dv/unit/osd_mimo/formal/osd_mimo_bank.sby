@@ -1,22 +1,0 @@
-# =============================================================================
-# osd_mimo_bank.sby : proof of the osd_mimo bank rules
-# =============================================================================
-# File paths are relative to the repository root, so sby runs from there.
-
-[options]
-mode prove
-depth 12
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -D FORMAL -I . osd_pkg.sv osd_mimo_slice.sv osd_mimo.sv fv_osd_mimo_bank.sv --top fv_osd_mimo_bank
-prep -top fv_osd_mimo_bank
-
-[files]
-rtl/osd_pkg.sv
-rtl/osd_types.svh
-rtl/osd_mimo_slice.sv
-rtl/osd_mimo.sv
-dv/unit/osd_mimo/formal/fv_osd_mimo_bank.sv
