@@ -314,8 +314,8 @@ saturated and unsaturated outputs are checked.
 The assertions of section 6 were enabled in these runs.
 
 The bank rules are also proved by k-induction (depth 12) with SymbiYosys at
-P = 2 and 7 taps (``dv/unit/osd_mimo/formal``, run from the repository root
-as ``sby -f dv/unit/osd_mimo/formal/osd_mimo_bank.sby``). The harness
+P = 2 and 7 taps (task ``osd_mimo_bank.bank`` of ``make formal``, harness
+in ``dv/unit/osd_mimo/formal``). The harness
 leaves reset, clear, beats, loads and swaps free after a reset in the first
 cycle and proves the following: no load is accepted while a beat of the
 target bank is in the tap-reading stage, ``load_ok`` is low while a swap is
