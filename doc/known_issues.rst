@@ -53,15 +53,18 @@ failure is reported without failing the run.
        that a one-tap tracker cannot cancel.
      - Open. A short symbol-spaced tracker is the likely fix.
    * - 8
-     - The chained lane model of the scoreboard is not built.
-     - Every unit is checked by its own probe in every cycle, and the
-       streams against the ``osd_demap`` model. ``osd_regs`` has no C++
-       model and is checked against the C header by its testbench.
+     - The chained model of the scoreboard is compared with the LLR and
+       status streams only. APB read data, PSLVERR and ``irq`` are not
+       compared with it, and it has no interrupt causes.
+     - The model of ``osd_regs`` covers what the streams depend on
+       (active sets, copies, soft reset, slot table). Reads and PSLVERR are
+       checked against fixed values by ``smoke`` and
+       ``reset_mid_traffic`` only.
    * - 9
      - The unit reference classes of the unit testbenches were written by
        the designer of each unit.
      - They are independent of the RTL only through the unit document. The
-       C++ models of every unit but ``osd_regs`` are independent.
+       C++ models of every unit, ``osd_regs`` included, are independent.
    * - 10
      - The engine's capture buffer holds about 79 kbit of flops at the
        default build.

@@ -11,35 +11,46 @@ package osd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Transaction-level model, C++ through DPI-C
   // ---------------------------------------------------------------------------
-  // Bit mask of the lane units the model covers, see the model README.
-  localparam int MODEL_DEMAP = 1;
-  localparam int MODEL_CPR = 2;
-  localparam int MODEL_MIMO = 4;
-  localparam int MODEL_TR = 8;
-  localparam int MODEL_SHARED = 16;
-  localparam int MODEL_CHAIN = MODEL_DEMAP | MODEL_CPR | MODEL_MIMO | MODEL_TR | MODEL_SHARED;
-
-  import "DPI-C" function int osd_model_coverage();
-  import "DPI-C" function chandle osd_model_lane_new(
+  // Chained model of the whole block, stepped once a cycle by the scoreboard
+  // from the input ports, the APB signals and the synchronized reset.
+  import "DPI-C" function chandle osd_chain_new(
+    input int nsc,
     input int p,
-    input int ntaps
+    input int ntaps,
+    input int slot_cycles,
+    input int lead,
+    input int changes
   );
-  import "DPI-C" function void osd_model_lane_free(input chandle lane);
-  import "DPI-C" function void osd_model_lane_input(
-    input chandle lane,
-    input int valid,
-    input bit [16*18-1:0] x,
-    input bit [16*18-1:0] y
+  import "DPI-C" function void osd_chain_free(input chandle model);
+  import "DPI-C" function int osd_chain_changes();
+  import "DPI-C" function void osd_chain_step(
+    input chandle model,
+    input int in_reset,
+    input int in_valid,
+    input bit [4*16*18-1:0] in_x,
+    input bit [4*16*18-1:0] in_y,
+    input int psel,
+    input int penable,
+    input int pwrite,
+    input int paddr,
+    input int pwdata,
+    input int pstrb
   );
-  import "DPI-C" function int osd_model_lane_llr(
-    input chandle lane,
+  import "DPI-C" function int osd_chain_llr(
+    input chandle model,
+    input int lane,
     output bit [383:0] tdata,
     output bit [10:0] tuser,
     output bit tlast
   );
-  import "DPI-C" function int osd_model_lane_sts(
-    input chandle lane,
+  import "DPI-C" function int osd_chain_sts(
+    input chandle model,
+    input int lane,
     output bit [127:0] tdata
+  );
+  import "DPI-C" function int osd_chain_state(
+    input chandle model,
+    input int lane
   );
 
   // osd_demap model queues, filled by the probe bound to osd_demap
@@ -309,7 +320,6 @@ package osd_tb_pkg;
     longint unsigned beats[4];  // valid beats driven
     longint unsigned lines[4];
     longint unsigned force_cycle;  // random lanes drive a valid beat here
-    chandle model[4];
 
     function new(virtual osd_port_if vif, osd_tb_cfg cfg);
       this.vif = vif;
@@ -321,7 +331,6 @@ package osd_tb_pkg;
         force_cycle  = '1;
         file_done[c] = 1'b0;
         mute[c]      = 1'b0;
-        model[c]     = null;
         if (c < cfg.nsc && cfg.stim[c] != "") begin
           fd[c] = $fopen(cfg.stim[c], "r");
           if (fd[c] == 0) $fatal(1, "cannot open stimulus %s", cfg.stim[c]);
@@ -421,7 +430,6 @@ package osd_tb_pkg;
           vif.in_x[c]     = x;
           vif.in_y[c]     = y;
           if (valid && !vif.in_reset) beats[c]++;
-          if (model[c] != null && !vif.in_reset) osd_model_lane_input(model[c], int'(valid), x, y);
         end
       end
     endtask
@@ -457,8 +465,10 @@ package osd_tb_pkg;
   // ---------------------------------------------------------------------------
   class osd_scoreboard;
     osd_tb_cfg             cfg;
-    chandle                model              [4];
-    int                    coverage;
+    virtual osd_apb_if     apb_vif;
+    virtual osd_port_if    vif;
+    chandle                chain;
+    int                    changes;
 
     // per lane
     bit                    in_sf              [4];
@@ -486,9 +496,9 @@ package osd_tb_pkg;
 
     function new(osd_tb_cfg cfg);
       this.cfg = cfg;
-      coverage = osd_model_coverage();
+      chain    = null;
+      changes  = -1;
       for (int c = 0; c < 4; c++) begin
-        model[c] = null;
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
       end
@@ -584,15 +594,14 @@ package osd_tb_pkg;
       end
       beat_idx[c]++;
 
-      // model
+      // osd_demap model, compared only when the chained model is off
       begin
         bit [383:0] exp_data;
         bit [ 10:0] exp_user;
         bit         exp_last;
         int         got = -1;
-        if ((coverage & MODEL_CHAIN) == MODEL_CHAIN && model[c] != null)
-          got = osd_model_lane_llr(model[c], exp_data, exp_user, exp_last);
-        else if (osd_dm_attached(c) != 0) got = osd_dm_pop_llr(c, exp_data, exp_user, exp_last);
+        if (osd_dm_attached(c) != 0) got = osd_dm_pop_llr(c, exp_data, exp_user, exp_last);
+        if (chain != null) return;
         if (got < 0) begin
           model_llr_uncovered[c]++;
         end else begin
@@ -672,9 +681,8 @@ package osd_tb_pkg;
       begin
         bit [127:0] exp_rec;
         int         got = -1;
-        if ((coverage & MODEL_CHAIN) == MODEL_CHAIN && model[c] != null)
-          got = osd_model_lane_sts(model[c], exp_rec);
-        else if (osd_dm_attached(c) != 0) got = osd_dm_pop_sts(c, exp_rec);
+        if (osd_dm_attached(c) != 0) got = osd_dm_pop_sts(c, exp_rec);
+        if (chain != null) return;
         if (got < 0) begin
           model_sts_uncovered[c]++;
         end else begin
@@ -697,16 +705,130 @@ package osd_tb_pkg;
             c, model_llr_checked[c], model_sts_checked[c], model_llr_uncovered[c],
             model_sts_uncovered[c]);
       end
-      if ((coverage & MODEL_CHAIN) != MODEL_CHAIN) begin
-        if (osd_dm_attached(0) != 0)
-          $display(
-              "MODEL COVERAGE: port LLR and status beats are compared with the osd_demap model fed from the osd_demap inputs; osd_tr, osd_mimo and osd_cpr are checked by their probes from their own inputs; osd_upd, osd_acq, osd_ctx and osd_regs have no model"
-          );
-        else
-          $display(
-              "MODEL NOT COVERED: no model on the LLR path, LLR and status data are checked by the stream rules only"
-          );
+      if (chain != null)
+        $display(
+            "MODEL COVERAGE: every cycle of every LLR and status stream is compared with the chained model (specification changes %h) stepped from the input ports, the APB signals and reset",
+            changes);
+      else if (osd_dm_attached(0) != 0)
+        $display(
+            "MODEL COVERAGE: chained model off; port LLR and status beats are compared with the osd_demap model fed from the osd_demap inputs");
+      else
+        $display(
+            "MODEL NOT COVERED: no model on the LLR path, LLR and status data are checked by the stream rules only");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Chained model
+    // -------------------------------------------------------------------------
+    function void attach(virtual osd_apb_if apb_vif, virtual osd_port_if vif);
+      this.apb_vif = apb_vif;
+      this.vif     = vif;
+      void'($value$plusargs("model_changes=%h", changes));
+      chain   = osd_chain_new(cfg.nsc, cfg.p, cfg.ntaps, cfg.slot_cycles, cfg.lead, changes);
+      changes = osd_chain_changes();
+    endfunction
+
+    // The ports are read just after the falling edge, where the driver and the
+    // APB master have set the inputs of the cycle and the outputs of the
+    // cycle are stable. The model steps one cycle and its LLR and status
+    // beats of that cycle are compared with the ports, valid or not.
+    task run();
+      if (chain == null) return;
+      forever begin
+        @(negedge vif.clk);
+        #1;
+        osd_chain_step(chain, int'(vif.in_reset), int'(vif.in_valid), vif.in_x, vif.in_y,
+                       int'(apb_vif.psel), int'(apb_vif.penable), int'(apb_vif.pwrite),
+                       int'(apb_vif.paddr), int'(apb_vif.pwdata), int'(apb_vif.pstrb));
+        for (int c = 0; c < cfg.nsc; c++) begin
+          compare_llr(c);
+          compare_sts(c);
+        end
       end
+    endtask
+
+    function void mismatch(int c, string field, string expected, string seen);
+      osd_log::fail($sformatf("cycle %0d context %0d (model state %0d): %s expected %s seen %s",
+                              vif.cycle, c, osd_chain_state(chain, c), field, expected, seen));
+    endfunction
+
+    function void compare_llr(int c);
+      bit [383:0] exp_data;
+      bit [ 10:0] exp_user;
+      bit         exp_last;
+      bit [383:0] data = vif.llr_tdata[c];
+      bit [ 10:0] user = vif.llr_tuser[c];
+      bit         valid = vif.llr_tvalid[c];
+      int         exp_valid = osd_chain_llr(chain, c, exp_data, exp_user, exp_last);
+      int         shown = 0;
+      if (exp_valid != int'(valid)) begin
+        mismatch(c, "llr_tvalid", $sformatf("%0d", exp_valid),
+                 $sformatf("%0d (tuser %h)", valid, valid ? user : exp_user));
+        return;
+      end
+      if (!valid) return;
+      model_llr_checked[c]++;
+      if (exp_user != user)
+        mismatch(c, "llr_tuser {cut, sof, mod16, payload}", $sformatf("%h", exp_user),
+                 $sformatf("%h", user));
+      if (exp_last != vif.llr_tlast[c])
+        mismatch(c, "llr_tlast", $sformatf("%0d", exp_last), $sformatf("%0d", vif.llr_tlast[c]));
+      for (int j = 0; j < cfg.p && shown < 2; j++)
+        for (int q = 0; q < 2 && shown < 2; q++)
+          for (int l = 0; l < 4 && shown < 2; l++) begin
+            int bit_lsb = 48 * j + 24 * q + 6 * l;
+            bit signed [5:0] expected = exp_data[bit_lsb+:6];
+            bit signed [5:0] seen = data[bit_lsb+:6];
+            if (expected != seen) begin
+              mismatch(c, $sformatf("llr symbol %0d pol %0d bit %0d", j, q, l),
+                       $sformatf("%0d", expected), $sformatf("%0d", seen));
+              shown++;
+            end
+          end
+    endfunction
+
+    function void compare_sts(int c);
+      bit          [127:0] exp_bits;
+      osd_status_t         e;
+      osd_status_t         r = osd_status_t'(vif.sts_tdata[c]);
+      bit                  valid = vif.sts_tvalid[c];
+      int                  exp_valid = osd_chain_sts(chain, c, exp_bits);
+      e = osd_status_t'(exp_bits);
+      if (exp_valid != int'(valid)) begin
+        mismatch(c, "sts_tvalid", $sformatf("%0d", exp_valid), $sformatf("%0d", valid));
+        return;
+      end
+      if (!valid) return;
+      model_sts_checked[c]++;
+      if (e.sf_count != r.sf_count)
+        mismatch(c, "sts.sf_count", $sformatf("%0d", e.sf_count), $sformatf("%0d", r.sf_count));
+      if (e.state != r.state)
+        mismatch(c, "sts.state", $sformatf("%0d", e.state), $sformatf("%0d", r.state));
+      if (e.framed != r.framed)
+        mismatch(c, "sts.framed", $sformatf("%0d", e.framed), $sformatf("%0d", r.framed));
+      if (e.cut != r.cut) mismatch(c, "sts.cut", $sformatf("%0d", e.cut), $sformatf("%0d", r.cut));
+      if (e.hdr_miss != r.hdr_miss)
+        mismatch(c, "sts.hdr_miss", $sformatf("%0d", e.hdr_miss), $sformatf("%0d", r.hdr_miss));
+      if (e.mod16 != r.mod16)
+        mismatch(c, "sts.mod16", $sformatf("%0d", e.mod16), $sformatf("%0d", r.mod16));
+      if (e.hdr_matches != r.hdr_matches)
+        mismatch(c, "sts.hdr_matches", $sformatf("%0d", e.hdr_matches),
+                 $sformatf("%0d", r.hdr_matches));
+      if (e.snr != r.snr) mismatch(c, "sts.snr", $sformatf("%0d", e.snr), $sformatf("%0d", r.snr));
+      if (e.slip_count != r.slip_count)
+        mismatch(c, "sts.slip_count", $sformatf("%0d", e.slip_count),
+                 $sformatf("%0d", r.slip_count));
+      if (e.slips != r.slips)
+        mismatch(c, "sts.slips", $sformatf("%0d", e.slips), $sformatf("%0d", r.slips));
+      if (e.err_flags != r.err_flags)
+        mismatch(c, "sts.err_flags", $sformatf("%b", e.err_flags), $sformatf("%b", r.err_flags));
+      if (e.lock_count != r.lock_count)
+        mismatch(c, "sts.lock_count", $sformatf("%0d", e.lock_count),
+                 $sformatf("%0d", r.lock_count));
+      if (e.lol_count != r.lol_count)
+        mismatch(c, "sts.lol_count", $sformatf("%0d", e.lol_count), $sformatf("%0d", r.lol_count));
+      if (exp_bits != 128'(r))
+        mismatch(c, "sts (whole record)", $sformatf("%h", exp_bits), $sformatf("%h", r));
     endfunction
 
     function longint unsigned uncovered();
@@ -1251,17 +1373,13 @@ package osd_tb_pkg;
     task run();
       int model_on = 1;
       void'($value$plusargs("model=%d", model_on));
-      if (model_on != 0)
-        for (int c = 0; c < cfg.nsc; c++) begin
-          chandle m = osd_model_lane_new(cfg.p, cfg.ntaps);
-          drv.model[c] = m;
-          sb.model[c]  = m;
-        end
+      if (model_on != 0) sb.attach(apb_vif, vif);
       apb.idle();
       vif.rst_n = 1'b0;
       fork
         drv.run();
         mon.run();
+        sb.run();
       join_none
       wait_cycles(longint'(rng.range(2, 10)));
       release_reset(1'b1);

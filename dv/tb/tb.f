@@ -11,6 +11,8 @@ dv/tb/osd_acq_probe.sv
 dv/tb/tb_osd.sv
 dv/model/cpp/osd_dpi.cpp
 dv/model/cpp/osd_lane.cpp
+dv/model/cpp/osd_top_model.cpp
+dv/model/cpp/osd_regs_model.cpp
 dv/model/cpp/osd_demap_model.cpp
 dv/model/cpp/osd_cpr_model.cpp
 dv/model/cpp/osd_mimo_model.cpp

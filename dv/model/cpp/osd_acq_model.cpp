@@ -13,6 +13,7 @@ namespace {
 
 constexpr int HDR_LAT = 7;
 constexpr int HDR_SYNC_MIN = 48;
+constexpr int SYNC_THRESH_DELAY = 3;
 constexpr int SING_LAT = 9;
 
 int angle(int q) { return ((q & 1) << 1) | (((q >> 1) ^ q) & 1); }
@@ -163,7 +164,7 @@ void Acq::reset() {
 // -----------------------------------------------------------------------------
 // Header search evaluation of the window, false when no hypothesis holds
 // -----------------------------------------------------------------------------
-bool Acq::evaluate(int c, int beat_idx, Eval& ev) {
+bool Acq::evaluate(int c, int beat_idx, int thresh, Eval& ev) {
   Hdr& h = hdr_[c];
   // pass[o][H][j] = rotation or -1, score[o][H][j]
   int rot[2][2][MAX_P + 2];
@@ -177,7 +178,7 @@ bool Acq::evaluate(int c, int beat_idx, Eval& ev) {
         rot[o][hh][j] = -1;
         score[o][hh][j] = 0;
         for (int r = 0; r < 4; r++)
-          if (n[r] >= HDR_SYNC_MIN) {
+          if (n[r] >= thresh) {
             rot[o][hh][j] = r;
             score[o][hh][j] = n[r];
           }
@@ -254,9 +255,28 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     h.beats = 0;
     h.miss_count = 0;
     h.evals.clear();
+    h.later.clear();
   }
   bool searching = in.ctl.state == LOCK_SYNC && !kill && !h.synced;
-  if (!searching) h.evals.clear();
+  if (!searching) {
+    h.evals.clear();
+    h.later.clear();
+  }
+
+  // The threshold register is read three cycles after the beat, so the
+  // window of that beat waits for it.
+  while (!h.later.empty() && h.later.front().due <= t) {
+    Later l = std::move(h.later.front());
+    h.later.pop_front();
+    if (l.due != t) continue;
+    std::swap(h.win[0], l.win[0]);
+    std::swap(h.win[1], l.win[1]);
+    Eval e;
+    e.out_cycle = t - SYNC_THRESH_DELAY + HDR_LAT;
+    if (evaluate(c, l.beat_idx, static_cast<int>(in.sync_thresh), e)) h.evals.push_back(e);
+    std::swap(h.win[0], l.win[0]);
+    std::swap(h.win[1], l.win[1]);
+  }
 
   if (reported) h.miss_count = 0;
   if (searching && in.cpr_valid) {
@@ -273,9 +293,18 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
       misses++;
     }
     if (h.beats >= 64 / p_ + 2) {
-      Eval e;
-      e.out_cycle = t + HDR_LAT;
-      if (evaluate(c, in.cpr_beat_idx, e)) h.evals.push_back(e);
+      if (changes() & CHANGE_REGS) {
+        Later l;
+        l.due = t + SYNC_THRESH_DELAY;
+        l.beat_idx = in.cpr_beat_idx;
+        l.win[0] = h.win[0];
+        l.win[1] = h.win[1];
+        h.later.push_back(std::move(l));
+      } else {
+        Eval e;
+        e.out_cycle = t + HDR_LAT;
+        if (evaluate(c, in.cpr_beat_idx, HDR_SYNC_MIN, e)) h.evals.push_back(e);
+      }
     }
   }
 }

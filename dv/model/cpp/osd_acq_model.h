@@ -25,6 +25,7 @@ struct AcqCtxIn {
   std::array<uint8_t, MAX_P> quad_y{};
   std::array<Cplx, 4> dc{};
   bool sing_check = false;
+  uint32_t sync_thresh = 48;  // header matches of 64 for a pass
 };
 
 struct AcqIn {
@@ -78,6 +79,12 @@ class Acq {
     SyncOut sync_out;
     int shift = 0;
   };
+  // an evaluation waiting for its threshold (CHANGE_REGS)
+  struct Later {
+    uint64_t due = 0;
+    int beat_idx = 0;
+    std::deque<int> win[2];
+  };
   struct Hdr {
     bool synced = false;
     std::deque<int> win[2];  // angle index per output, oldest first
@@ -85,6 +92,7 @@ class Acq {
     int miss_count = 0;
     bool miss_pulse = false;
     std::deque<Eval> evals;
+    std::deque<Later> later;
     int prev_state = LOCK_OFF;
     bool prev_kill = true;
   };
@@ -95,7 +103,7 @@ class Acq {
   };
 
   void hdr_step(int c, const AcqCtxIn& in, AcqOut& out);
-  bool evaluate(int c, int beat_idx, Eval& e);
+  bool evaluate(int c, int beat_idx, int thresh, Eval& e);
 
   int nsc_;
   int p_;

@@ -363,9 +363,27 @@ void Cpr::track(Beat& b) {
 // One cycle
 // -----------------------------------------------------------------------------
 CprOut Cpr::step(const CprIn& in) {
+  CprOut out = begin();
+  advance(in);
+  return out;
+}
+
+// Every output is a register or a result computed in an earlier cycle, so
+// the outputs of the cycle are read without changing the state.
+CprOut Cpr::begin() const {
   CprOut out;
-  uint64_t c = cycle_;
   out.ft_word = ft_word_;
+  for (const Beat& b : beats_)
+    if (b.ready && cycle_ == b.t_ready + 24) {
+      out.valid = true;
+      out.beat = b.out;
+      out.ref = b.ref;
+    }
+  return out;
+}
+
+void Cpr::advance(const CprIn& in) {
+  uint64_t c = cycle_;
   bool tracking = in.state == 3 || in.state == 4;
   bool wipe = in.clear || in.cma_entry;
 
@@ -385,11 +403,6 @@ CprOut Cpr::step(const CprIn& in) {
       ft_word_ = sat(ft_word_ + term, 32);
     }
     if (c == t + 21) finish(b);
-    if (c == t + 24) {
-      out.valid = true;
-      out.beat = b.out;
-      out.ref = b.ref;
-    }
     if (c == t + 27 && tracking && !wipe) track(b);
   }
   while (!beats_.empty() && beats_.front().ready && c >= beats_.front().t_ready + 27) beats_.pop_front();
@@ -410,7 +423,7 @@ CprOut Cpr::step(const CprIn& in) {
   if (in.clear) {
     reset();
     cycle_ = c + 1;
-    return out;
+    return;
   }
   if (in.valid) {
     if (!have_cfg_ || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
@@ -439,7 +452,6 @@ CprOut Cpr::step(const CprIn& in) {
     for (int q = 0; q < 2; q++)
       for (int k = 0; k < 2; k++) j16_[a][q][k] = j16_next_[a][q][k];
   cycle_ = c + 1;
-  return out;
 }
 
 }  // namespace osd_model

@@ -53,6 +53,9 @@ class Cpr {
  public:
   explicit Cpr(int p);
   CprOut step(const CprIn& in);
+  // step split in two: registered outputs first, then the inputs
+  CprOut begin() const;
+  void advance(const CprIn& in);
   void reset();
 
  private:

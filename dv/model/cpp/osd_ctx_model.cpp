@@ -231,13 +231,19 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
 // One cycle
 // -----------------------------------------------------------------------------
 CtxOut Ctx::step(const CtxIn& in) {
+  CtxOut out = begin(in.glb, in.cfg);
+  advance(in);
+  return out;
+}
+
+CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg) {
   CtxOut out;
 
   // registered outputs
   for (int c = 0; c < nsc_; c++) {
     const Fsm& f = fsm_[c];
     out.ctl[c].state = f.state;
-    out.ctl[c].mode = mode_of(f, in.cfg[c]);
+    out.ctl[c].mode = mode_of(f, cfg[c]);
     out.ctl[c].clear = f.clear;
     out.ctl[c].cma_entry = f.cma_entry;
     out.ctl[c].snr_win_start = f.snr_win_start;
@@ -272,8 +278,8 @@ CtxOut Ctx::step(const CtxIn& in) {
 
     int n = (s + lead_) % ROUND_SLOTS;
     if (n == 0) {
-      table_ = in.glb.slot_table;
-      cap_ = in.glb.cap;
+      table_ = glb.slot_table;
+      cap_ = glb.cap;
       spare_.fill(0);
     }
     Pending d;
@@ -300,7 +306,10 @@ CtxOut Ctx::step(const CtxIn& in) {
     out.sched.next_valid = d.valid;
     out.sched.next_ctx = d.ctx;
   }
+  return out;
+}
 
+void Ctx::advance(const CtxIn& in) {
   // state machines
   bool tick = slot_ == 0 && cyc_ == 0;
   std::array<Fsm, MAX_NSC> next = fsm_;
@@ -313,7 +322,6 @@ CtxOut Ctx::step(const CtxIn& in) {
     slot_ = (slot_ + 1) % ROUND_SLOTS;
   }
   cycle_++;
-  return out;
 }
 
 }  // namespace osd_model

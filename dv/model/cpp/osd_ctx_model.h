@@ -135,6 +135,9 @@ class Ctx {
   // Outputs of the cycle from the registers and the inputs of the cycle,
   // then the registers of the next cycle.
   CtxOut step(const CtxIn& in);
+  // step split in two: registered outputs first, then the inputs
+  CtxOut begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg);
+  void advance(const CtxIn& in);
   uint64_t cycle() const { return cycle_; }
 
  private:

@@ -77,7 +77,7 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
         acc.es += static_cast<uint64_t>((di * di + dq * dq) >> 14);
         for (int b = 0; b < 4; b++) {
           bool saturated = false;
-          llr_value(metric(b % 2 == 0 ? s.re : s.im, mod16, b), e.cfg.llr_scale, &saturated);
+          llr_value(metric(b % 2 == 0 ? s.re : s.im, mod16, b), e.cfg.scale(), &saturated);
           acc.sat = acc.sat || saturated;
         }
       }
@@ -93,6 +93,7 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
   acc.framed = in.tag.framed;
   acc.mod16 = mod16;
   acc.hdr_thresh = e.cfg.hdr_thresh;
+  acc.snr_thresh = e.cfg.snr_thresh;
 }
 
 LlrBeat Demap::llrs(const Entry& e) const {
@@ -103,7 +104,7 @@ LlrBeat Demap::llrs(const Entry& e) const {
     for (int q = 0; q < 2; q++) {
       const Cplx& s = q == 0 ? e.beat.x[j] : e.beat.y[j];
       for (int b = 0; b < 4; b++)
-        out.llr[j][q][b] = llr_value(metric(b % 2 == 0 ? s.re : s.im, e.cfg.mod16, b), e.cfg.llr_scale, nullptr);
+        out.llr[j][q][b] = llr_value(metric(b % 2 == 0 ? s.re : s.im, e.cfg.mod16, b), e.cfg.scale(), nullptr);
     }
   }
   out.mod16 = e.cfg.mod16;
@@ -208,7 +209,13 @@ DemapOut Demap::step(const DemapIn& in) {
       }
     }
   }
+  out.llr_open = open_;
   if (ended) {
+    const Acc& snap = hist_[(c + 5) % 8];
+    snr_ = snr_db(snap.ee, snap.es);
+    out.sf_closed = true;
+    out.hdr_miss = snap.hdr < snap.hdr_thresh;
+    out.snr_low = snr_ < snap.snr_thresh;
     if (in.state != 0) {
       sts_pending_ = true;
       sts_next_ = status(ended_cut, hist_[(c + 5) % 8], in);
@@ -216,6 +223,8 @@ DemapOut Demap::step(const DemapIn& in) {
     err_buf_ = false;
     err_wd_ = false;
   }
+
+  out.snr = snr_;
 
   // inputs of this cycle
   bool wd_rise = in.wd_expired && !wd_prev_;

@@ -14,9 +14,11 @@ namespace osd_model {
 // active control set fields read by osd_demap
 struct DemapCfg {
   bool mod16 = false;
-  uint32_t llr_scale = 32;
+  uint32_t llr_scale = 32;        // QPSK
+  uint32_t llr_scale_16qam = 32;
   int32_t snr_thresh = 0x0a00;
   uint32_t hdr_thresh = 0x60;
+  uint32_t scale() const { return mod16 ? llr_scale_16qam : llr_scale; }
 };
 
 // inputs of one cycle
@@ -41,6 +43,12 @@ struct DemapOut {
   StatusRecord sts;
   bool win_done = false;
   bool win_pass = false;
+  // lane events
+  bool sf_closed = false;
+  bool llr_open = false;
+  bool hdr_miss = false;
+  bool snr_low = false;
+  int32_t snr = 0;
 };
 
 class Demap {
@@ -66,6 +74,7 @@ class Demap {
     bool framed = false;
     bool mod16 = false;
     uint32_t hdr_thresh = 0;
+    int32_t snr_thresh = 0;
   };
 
   struct Entry {
@@ -94,6 +103,7 @@ class Demap {
   bool close_next_ = false;
   bool wd_prev_ = false;
   uint32_t sf_count_ = 0;
+  int32_t snr_ = 0;
   uint32_t slip_count_ = 0;
   bool err_buf_ = false;
   bool err_wd_ = false;

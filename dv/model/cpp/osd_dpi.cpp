@@ -17,8 +17,6 @@
 #include "osd_tr_model.h"
 #include "osd_model.h"
 
-using osd_model::Lane;
-
 namespace {
 
 // Bit i of a DPI bit vector
@@ -42,56 +40,6 @@ void put_bits(svBitVecVal* v, int lsb, int width, uint32_t value) {
 
 }  // namespace
 
-extern "C" {
-
-int osd_model_coverage() { return osd_model::coverage(); }
-
-void* osd_model_lane_new(int p, int ntaps) { return new Lane(p, ntaps); }
-
-void osd_model_lane_free(void* lane) { delete static_cast<Lane*>(lane); }
-
-void osd_model_lane_input(void* handle, int valid, const svBitVecVal* x, const svBitVecVal* y) {
-  Lane* lane = static_cast<Lane*>(handle);
-  osd_model::InBeat beat;
-  beat.valid = valid != 0;
-  for (int s = 0; s < 2 * lane->p(); s++) {
-    uint32_t wx = get_bits(x, 18 * s, 18);
-    uint32_t wy = get_bits(y, 18 * s, 18);
-    beat.x[s] = osd_model::Cplx(osd_model::sext(wx >> 9, 9), osd_model::sext(wx & 0x1ff, 9));
-    beat.y[s] = osd_model::Cplx(osd_model::sext(wy >> 9, 9), osd_model::sext(wy & 0x1ff, 9));
-  }
-  lane->input(beat);
-}
-
-int osd_model_lane_llr(void* handle, svBitVecVal* tdata, svBitVecVal* tuser, svBit* tlast) {
-  Lane* lane = static_cast<Lane*>(handle);
-  osd_model::LlrBeat beat;
-  for (int w = 0; w < 12; w++) tdata[w] = 0;
-  tuser[0] = 0;
-  *tlast = 0;
-  if (!lane->pop_llr(beat)) return 0;
-  int p = lane->p();
-  for (int j = 0; j < p; j++)
-    for (int q = 0; q < 2; q++)
-      for (int b = 0; b < 4; b++)
-        put_bits(tdata, 48 * j + 24 * q + 6 * b, 6, static_cast<uint32_t>(beat.llr[j][q][b]) & 0x3f);
-  uint32_t user = beat.payload | (uint32_t(beat.mod16) << p) | (uint32_t(beat.sof) << (p + 1)) |
-                  (uint32_t(beat.cut) << (p + 2));
-  put_bits(tuser, 0, 11, user);
-  *tlast = beat.last ? 1 : 0;
-  return 1;
-}
-
-int osd_model_lane_sts(void* handle, svBitVecVal* tdata) {
-  Lane* lane = static_cast<Lane*>(handle);
-  osd_model::StatusRecord rec;
-  for (int w = 0; w < 4; w++) tdata[w] = 0;
-  if (!lane->pop_status(rec)) return 0;
-  osd_model::pack_status(rec, tdata);
-  return 1;
-}
-
-}  // extern "C"
 
 // -----------------------------------------------------------------------------
 // osd_demap model, one per lane, stepped by the probe bound to osd_demap
@@ -161,6 +109,7 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   }
   in.cfg.mod16 = mod16 != 0;
   in.cfg.llr_scale = static_cast<uint32_t>(llr_scale) & 0xff;
+  in.cfg.llr_scale_16qam = in.cfg.llr_scale;
   in.cfg.snr_thresh = static_cast<int32_t>(osd_model::sext(static_cast<uint32_t>(snr_thresh), 16));
   in.cfg.hdr_thresh = static_cast<uint32_t>(hdr_thresh) & 0xff;
   in.state = static_cast<uint32_t>(state);
@@ -1050,3 +999,71 @@ int osd_acq_step(const int* iv, const int* ov) {
 
 }  // extern "C"
 
+
+// =============================================================================
+// Chained model of osd_top, stepped by the scoreboard
+// =============================================================================
+#include "osd_top_model.h"
+
+extern "C" {
+
+// The specification changes apply to the probes' unit models too, so the
+// scoreboard sets them before the first cycle. A negative mask keeps the
+// default.
+void* osd_chain_new(int nsc, int p, int ntaps, int slot_cycles, int lead, int changes) {
+  if (changes >= 0) osd_model::set_changes(static_cast<unsigned>(changes));
+  return new osd_model::Top(nsc, p, ntaps, slot_cycles, lead);
+}
+
+void osd_chain_free(void* handle) { delete static_cast<osd_model::Top*>(handle); }
+
+int osd_chain_changes() { return static_cast<int>(osd_model::changes()); }
+
+// One cycle: the ports as sampled at the rising edge that ends it. Input
+// sample s of lane c is at bit 18 * (16 * c + s).
+void osd_chain_step(void* handle, int in_reset, int in_valid, const svBitVecVal* in_x, const svBitVecVal* in_y,
+                    int psel, int penable, int pwrite, int paddr, int pwdata, int pstrb) {
+  osd_model::Top* top = static_cast<osd_model::Top*>(handle);
+  osd_model::TopIn in;
+  in.in_reset = in_reset != 0;
+  for (int c = 0; c < top->nsc(); c++) {
+    osd_model::InBeat& b = in.beat[c];
+    b.valid = (in_valid >> c) & 1;
+    for (int s = 0; s < 2 * top->p(); s++) {
+      uint32_t wx = get_bits(in_x, 18 * (16 * c + s), 18);
+      uint32_t wy = get_bits(in_y, 18 * (16 * c + s), 18);
+      b.x[s] = osd_model::Cplx(osd_model::sext(wx >> 9, 9), osd_model::sext(wx & 0x1ff, 9));
+      b.y[s] = osd_model::Cplx(osd_model::sext(wy >> 9, 9), osd_model::sext(wy & 0x1ff, 9));
+    }
+  }
+  in.apb.psel = psel != 0;
+  in.apb.penable = penable != 0;
+  in.apb.pwrite = pwrite != 0;
+  in.apb.paddr = static_cast<uint32_t>(paddr);
+  in.apb.pwdata = static_cast<uint32_t>(pwdata);
+  in.apb.pstrb = static_cast<uint32_t>(pstrb);
+  top->step(in);
+}
+
+// LLR beat of the last cycle stepped, 1 when valid
+int osd_chain_llr(void* handle, int lane, svBitVecVal* tdata, svBitVecVal* tuser, svBit* tlast) {
+  osd_model::Top* top = static_cast<osd_model::Top*>(handle);
+  const osd_model::DemapOut& o = top->out(lane);
+  pack_llr(o.llr_valid ? o.llr : osd_model::LlrBeat(), top->p(), tdata, tuser, tlast);
+  return o.llr_valid ? 1 : 0;
+}
+
+// status beat of the last cycle stepped, 1 when valid
+int osd_chain_sts(void* handle, int lane, svBitVecVal* tdata) {
+  osd_model::Top* top = static_cast<osd_model::Top*>(handle);
+  const osd_model::DemapOut& o = top->out(lane);
+  uint32_t words[4] = {0, 0, 0, 0};
+  if (o.sts_valid) osd_model::pack_status(o.sts, words);
+  for (int w = 0; w < 4; w++) tdata[w] = words[w];
+  return o.sts_valid ? 1 : 0;
+}
+
+// lock state of a context in the last cycle stepped
+int osd_chain_state(void* handle, int lane) { return static_cast<osd_model::Top*>(handle)->state(lane); }
+
+}  // extern "C"

@@ -1,32 +1,119 @@
 // =============================================================================
-// osd_lane.cpp : subcarrier chain of the model
+// osd_lane.cpp : lane units of one subcarrier in series
 // =============================================================================
 
-#include "osd_model.h"
+#include "osd_lane.h"
 
 namespace osd_model {
 
-int coverage() { return 0; }
+Lane::Lane(int p, int ntaps) : p_(p), tr_(p), mimo_(p, ntaps), cpr_(p), demap_(p) {}
 
-Lane::Lane(int p, int ntaps) : p_(p), ntaps_(ntaps) {}
-
-Lane::~Lane() = default;
-
-void Lane::input(const InBeat& beat) { (void)beat; }
-
-bool Lane::pop_llr(LlrBeat& beat) {
-  if (llr_.empty()) return false;
-  beat = llr_.front();
-  llr_.pop_front();
-  return true;
+void Lane::reset() {
+  tr_.reset();
+  mimo_.reset();
+  cpr_.reset();
+  demap_.reset();
+  tr_out_ = TrOut();
+  mimo_out_ = MimoOut();
+  cpr_out_ = CprOut();
+  demap_out_ = DemapOut();
 }
 
-bool Lane::pop_status(StatusRecord& rec) {
-  if (sts_.empty()) return false;
-  rec = sts_.front();
-  sts_.pop_front();
-  return true;
+void Lane::begin() {
+  tr_out_ = tr_.begin();
+  mimo_out_ = mimo_.begin();
+  cpr_out_ = cpr_.begin();
 }
+
+void Lane::demap(const LaneCtl& in) {
+  const ActiveCfg& a = *in.cfg;
+  DemapIn d;
+  d.valid = cpr_out_.valid;
+  d.beat = cpr_out_.beat;
+  d.cfg.mod16 = a.mod16;
+  d.cfg.llr_scale = a.llr_scale;
+  d.cfg.llr_scale_16qam = a.llr_scale_16qam;
+  d.cfg.snr_thresh = a.snr_thresh;
+  d.cfg.hdr_thresh = a.hdr_thresh;
+  d.state = static_cast<uint32_t>(in.ctl.state);
+  d.clear = in.ctl.clear;
+  d.snr_win_start = in.ctl.snr_win_start;
+  d.lock_count = in.cnt.lock_count;
+  d.lol_count = in.cnt.lol_count;
+  d.buf_error = tr_out_.buf_error;
+  d.wd_expired = tr_out_.wd_expired;
+  demap_out_ = demap_.step(d);
+}
+
+void Lane::advance(const InBeat& beat, const LaneCtl& in) {
+  const ActiveCfg& a = *in.cfg;
+  const UpdCtxOut& u = *in.upd;
+
+  // osd_tr
+  TrIn t;
+  t.valid = beat.valid;
+  for (int i = 0; i < 2 * p_; i++) {
+    t.x[i] = beat.x[i];
+    t.y[i] = beat.y[i];
+  }
+  t.cfg.tr_kp = a.tr_kp;
+  t.cfg.tr_ki = a.tr_ki;
+  t.cfg.tr_kp_acq = a.tr_kp_acq;
+  t.cfg.tr_ki_acq = a.tr_ki_acq;
+  t.cfg.cent_gain = a.cent_gain;
+  t.cfg.cent_ki = a.cent_ki;
+  t.cfg_epoch = in.cfg_epoch;
+  t.watchdog_limit = in.watchdog_limit;
+  t.state = static_cast<uint32_t>(in.ctl.state);
+  t.clear = in.ctl.clear;
+  t.cma_entry = in.ctl.cma_entry;
+  t.nco_wr = u.nco_wr;
+  t.nco_word = u.nco_word;
+  t.cent_valid = u.cent_valid;
+  t.centroid = u.centroid;
+  t.ft_word = static_cast<int32_t>(cpr_out_.ft_word);
+  t.sync_valid = in.sync.valid;
+  t.sync_beat_idx = static_cast<uint32_t>(in.sync.beat_idx);
+  t.sync_offset = static_cast<uint32_t>(in.sync.offset);
+  tr_.advance(t);
+
+  // osd_mimo
+  MimoIn m;
+  m.valid = tr_out_.valid;
+  m.beat = tr_out_.beat;
+  m.clear = in.ctl.clear;
+  m.load = u.load;
+  m.swap = u.swap;
+  for (int f = 0; f < 4; f++)
+    for (int k = 0; k < MAX_NTAPS; k++) m.taps[f][k] = u.taps[f][k];
+  mimo_.advance(m);
+
+  // osd_cpr
+  CprIn c;
+  c.valid = mimo_out_.eq_valid;
+  c.beat = mimo_out_.eq;
+  c.cfg.mod16 = a.mod16;
+  c.cfg.cpr_window = a.cpr_window;
+  c.cfg.trk_step = a.trk_step;
+  c.cfg.ft_gain = a.ft_gain;
+  c.cfg.slip_pilots = a.slip_pilots;
+  c.state = static_cast<uint32_t>(in.ctl.state);
+  c.clear = in.ctl.clear;
+  c.cma_entry = in.ctl.cma_entry;
+  c.sync.valid = in.sync.valid;
+  c.sync.swap = in.sync.swap;
+  c.sync.quad_x = static_cast<uint8_t>(in.sync.quad_x);
+  c.sync.quad_y = static_cast<uint8_t>(in.sync.quad_y);
+  cpr_.advance(c);
+}
+
+namespace {
+unsigned changes_in_effect = CHANGES_DEFAULT;
+}
+
+unsigned changes() { return changes_in_effect; }
+
+void set_changes(unsigned mask) { changes_in_effect = mask; }
 
 void pack_status(const StatusRecord& r, uint32_t out[4]) {
   uint32_t w0 = (r.sf_count & 0xffff) | ((r.state & 7) << 16) | (uint32_t(r.framed) << 19) |

@@ -22,6 +22,12 @@ void Mimo::reset() {
 }
 
 MimoOut Mimo::step(const MimoIn& in) {
+  MimoOut out = begin();
+  advance(in);
+  return out;
+}
+
+MimoOut Mimo::begin() {
   MimoOut out;
   uint64_t c = cycle_;
   int h = ntaps_ - 1;
@@ -69,11 +75,18 @@ MimoOut Mimo::step(const MimoIn& in) {
     }
   }
   while (!pipe_.empty() && pipe_.front().cycle + 8 <= c) pipe_.pop_front();
+  held_ = out;
+  return out;
+}
 
+void Mimo::advance(const MimoIn& in) {
+  const MimoOut& out = held_;
+  uint64_t c = cycle_;
+  int h = ntaps_ - 1;
   if (in.clear) {
     reset();
     cycle_ = c + 1;
-    return out;
+    return;
   }
 
   // bank requests, evaluated from the registers at the start of the cycle
@@ -116,7 +129,6 @@ MimoOut Mimo::step(const MimoIn& in) {
   read_stage_valid_ = next_read_valid;
   read_stage_bank_ = next_read_bank;
   cycle_ = c + 1;
-  return out;
 }
 
 }  // namespace osd_model

@@ -48,6 +48,9 @@ class Mimo {
  public:
   Mimo(int p, int ntaps);
   MimoOut step(const MimoIn& in);
+  // step split in two: registered outputs first, then the inputs
+  MimoOut begin();
+  void advance(const MimoIn& in);
   void reset();
 
  private:
@@ -70,6 +73,7 @@ class Mimo {
   bool read_stage_bank_ = false;
   std::array<std::array<Cplx, MAX_NTAPS>, 2> history_{};
   std::deque<Entry> pipe_;
+  MimoOut held_;
 };
 
 }  // namespace osd_model

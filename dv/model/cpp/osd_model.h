@@ -126,28 +126,15 @@ struct StatusRecord {
 void pack_status(const StatusRecord& rec, uint32_t out[4]);
 
 // -----------------------------------------------------------------------------
-// Coverage of the lane chain, bit mask of the units modelled
+// Specification changes not yet in the RTL, one bit each
 // -----------------------------------------------------------------------------
-enum Unit : int { UNIT_DEMAP = 1, UNIT_CPR = 2, UNIT_MIMO = 4, UNIT_TR = 8, UNIT_SHARED = 16 };
-int coverage();
+// CHANGE_REGS: llr_scale_16qam in LLR bits 23:16 and SYNC_THRESH at context
+// offset 0x2C. CHANGE_TR_CENTROID: the centroid report also drives the
+// integrator of osd_tr, with cent_kp and cent_ki in LOOP_GAINS.
+enum Change : unsigned { CHANGE_REGS = 1, CHANGE_TR_CENTROID = 2 };
+constexpr unsigned CHANGES_DEFAULT = 0;
 
-// -----------------------------------------------------------------------------
-// Lane: input beats in, LLR and status beats out
-// -----------------------------------------------------------------------------
-class Lane {
- public:
-  Lane(int p, int ntaps);
-  ~Lane();
-  int p() const { return p_; }
-  void input(const InBeat& beat);
-  bool pop_llr(LlrBeat& beat);
-  bool pop_status(StatusRecord& rec);
-
- private:
-  int p_;
-  int ntaps_;
-  std::deque<LlrBeat> llr_;
-  std::deque<StatusRecord> sts_;
-};
+unsigned changes();
+void set_changes(unsigned mask);
 
 }  // namespace osd_model

@@ -63,9 +63,14 @@ Cplx Tr::farrow(const Cplx& xm1, const Cplx& x0, const Cplx& x1, const Cplx& x2,
 }
 
 TrOut Tr::step(const TrIn& in) {
+  TrOut out = begin();
+  advance(in);
+  return out;
+}
+
+TrOut Tr::begin() {
   TrOut out;
   uint64_t c = cycle_;
-  bool active = in.state != 0 && !in.clear;
   auto alive = [this](uint64_t start) { return last_idle_ < static_cast<int64_t>(start); };
 
   // registered outputs of this cycle
@@ -103,7 +108,15 @@ TrOut Tr::step(const TrIn& in) {
     }
   }
   while (!emitted_.empty() && emitted_.front().start + 7 <= c) emitted_.pop_front();
+  held_ = out;
+  return out;
+}
 
+void Tr::advance(const TrIn& in) {
+  const TrOut& out = held_;
+  uint64_t c = cycle_;
+  bool active = in.state != 0 && !in.clear;
+  auto alive = [this](uint64_t start) { return last_idle_ < static_cast<int64_t>(start); };
 
   // emission
   bool emit = false;
@@ -137,14 +150,23 @@ TrOut Tr::step(const TrIn& in) {
     mu_ = adv - step * (1 << 21);
   }
 
+  const bool centroid_pi = (changes() & CHANGE_TR_CENTROID) != 0;
   if (active) {
     // loop registers: DELTA and INTEG from the step registered last cycle
+    bool gardner = false;
+    int64_t inc = 0;
     for (const LoopStep& l : loop_) {
       if (l.apply == c && alive(l.start)) {
         int64_t old_integ = integ_;
         delta_ = clamp(l.prop + (old_integ >> 12), 1 << 15);
-        integ_ = clamp(integ_ + l.inc, 1 << 27);
+        gardner = true;
+        inc = l.inc;
       }
+    }
+    if (centroid_pi) {
+      if (gardner || cv_) integ_ = clamp(integ_ + (gardner ? inc : 0) + (cv_ ? cinc_ : 0), 1 << 27);
+    } else if (gardner) {
+      integ_ = clamp(integ_ + inc, 1 << 27);
     }
     // gain shifts on the detector output visible now
     for (const Detect& d : detect_) {
@@ -202,7 +224,13 @@ TrOut Tr::step(const TrIn& in) {
     } else if (emit) {
       kick_ = 0;
     }
+  }
 
+  // centroid increment, reloaded in every cycle
+  cv_ = centroid_pi && active && in.cent_valid;
+  if (cv_) cinc_ = -((static_cast<int64_t>(in.centroid) * (1 << 15)) >> in.cfg.cent_ki);
+
+  if (active) {
     // counter and frame lock
     if (sync) {
       cnt_ = static_cast<uint32_t>(((static_cast<int64_t>(cnt_) + (emit ? 1 : 0) - in.sync_beat_idx) % n_ + n_) % n_);
@@ -273,7 +301,6 @@ TrOut Tr::step(const TrIn& in) {
     prev_framed_ = keep_framed;
   }
   cycle_ = c + 1;
-  return out;
 }
 
 }  // namespace osd_model

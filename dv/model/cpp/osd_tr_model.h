@@ -18,7 +18,8 @@ struct TrCfg {
   uint32_t tr_ki = 12;
   uint32_t tr_kp_acq = 4;
   uint32_t tr_ki_acq = 9;
-  uint32_t cent_gain = 8;
+  uint32_t cent_gain = 8;  // cent_kp with CHANGE_TR_CENTROID
+  uint32_t cent_ki = 9;
 };
 
 struct TrIn {
@@ -56,6 +57,9 @@ class Tr {
   explicit Tr(int p);
   Tr(int p, int) : p_(p), n_(SF_SYMBOLS / p), d_(8 * p) {}
   TrOut step(const TrIn& in);
+  // step split in two: registered outputs first, then the inputs
+  TrOut begin();
+  void advance(const TrIn& in);
   void reset();
 
  private:
@@ -89,6 +93,7 @@ class Tr {
   int d_;
   uint64_t cycle_ = 0;
   int64_t last_idle_ = -1;   // last cycle in which the unit was not active
+  TrOut held_;
 
   // NCO
   uint32_t a_ = 0;
@@ -111,6 +116,8 @@ class Tr {
   int64_t delta_ = 0;
   int64_t integ_ = 0;
   int64_t kick_ = 0;
+  int64_t cinc_ = 0;
+  bool cv_ = false;
   std::array<Cplx, 2> q0_{}, q1_{};
 
   // counter, frame lock, watchdog
