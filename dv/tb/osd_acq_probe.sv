@@ -14,6 +14,7 @@ module osd_acq_probe
     clk,
     rst_n,
     glb_cfg,
+    ctx_cfg,
     ctl,
     foe_req,
     eq_beat,
@@ -33,6 +34,7 @@ module osd_acq_probe
   input logic clk;
   input logic rst_n;
   input osd_glb_cfg_t glb_cfg;
+  input osd_ctx_cfg_t [CFG.nsc-1:0] ctx_cfg;
   input osd_ctx_ctl_t [CFG.nsc-1:0] ctl;
   input logic [CFG.nsc-1:0] foe_req;
   input osd_eq_beat_t [CFG.nsc-1:0] eq_beat;
@@ -120,6 +122,7 @@ module osd_acq_probe
         iv[b+9]  = int'(cpr_beat[c].quad_x);
         iv[b+10] = int'(cpr_beat[c].quad_y);
         iv[b+11] = int'(sing_check[c]);
+        iv[b+40] = int'(ctx_cfg[c].sync_thresh);
         for (int f = 0; f < 4; f++) begin
           iv[b+12+2*f]   = int'(rpt[c].dc[f].re);
           iv[b+12+2*f+1] = int'(rpt[c].dc[f].im);
@@ -178,6 +181,7 @@ bind osd_acq osd_acq_probe #(
     .clk        (clk),
     .rst_n      (rst_n),
     .glb_cfg    (glb_cfg),
+    .ctx_cfg    (ctx_cfg),
     .ctl        (ctl),
     .foe_req    (foe_req),
     .eq_beat    (eq_beat),

@@ -30,6 +30,7 @@ module osd_ctx_probe
     foe_req,
     sing_check,
     cnt,
+    lol,
     foe_word
 );
 
@@ -53,6 +54,7 @@ module osd_ctx_probe
   input logic [CFG.nsc-1:0] foe_req;
   input logic [CFG.nsc-1:0] sing_check;
   input osd_ctx_cnt_t [CFG.nsc-1:0] cnt;
+  input logic [CFG.nsc-1:0] lol;
   input logic [CFG.nsc-1:0][NCO_W-1:0] foe_word;
 
   // ---------------------------------------------------------------------------
@@ -191,6 +193,7 @@ module osd_ctx_probe
         ov[b+14] = int'(cnt[c].attempts);
         ov[b+15] = int'(cnt[c].failures);
         ov[b+16] = int'(foe_word[c]);
+        ov[b+17] = int'(lol[c]);
         states_seen[c] |= 1 << int'(ctl[c].state);
       end
       if (sched.now_valid) served[sched.now_ctx]++;
@@ -259,5 +262,6 @@ bind osd_ctx osd_ctx_probe #(
     .foe_req    (foe_req),
     .sing_check (sing_check),
     .cnt        (cnt),
+    .lol        (lol),
     .foe_word   (foe_word)
 );

@@ -58,6 +58,7 @@ module osd_demap_probe
     input bit [8*24-1:0] ys,
     input int mod16,
     input int llr_scale,
+    input int llr_scale_16qam,
     input int snr_thresh,
     input int hdr_thresh,
     input int state,
@@ -121,8 +122,8 @@ module osd_demap_probe
       end
       osd_dm_step(lane, int'(cpr_beat.valid), int'(cpr_beat.tag.beat_idx), int'(cpr_beat.tag.sof),
                   int'(cpr_beat.tag.cfg_epoch), int'(cpr_beat.tag.framed), int'(cpr_beat.tag.track),
-                  int'(cpr_beat.slip), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale),
-                  int'(ctx_cfg.snr_thresh), int'(ctx_cfg.hdr_thresh), int'(ctl.state),
+                  int'(cpr_beat.slip), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale_qpsk),
+                  int'(ctx_cfg.llr_scale_16qam), int'(ctx_cfg.snr_thresh), int'(ctx_cfg.hdr_thresh), int'(ctl.state),
                   int'(ctl.clear), int'(ctl.snr_win_start), int'(cnt.lock_count),
                   int'(cnt.lol_count), int'(buf_error), int'(wd_expired), exp_llr_valid,
                   exp_llr_tdata, exp_llr_tuser, exp_llr_tlast, exp_sts_valid, exp_sts_tdata,

@@ -97,7 +97,8 @@ module tb_osd_demap #(
   // apply a new control set with the next superframe
   task automatic new_cfg();
     ctx_cfg.mod16      = rng.range(0, 1) == 1;
-    ctx_cfg.llr_scale  = 8'(rng.range(8, 255));
+    ctx_cfg.llr_scale_qpsk = 8'(rng.range(8, 255));
+    ctx_cfg.llr_scale_16qam = 8'(rng.range(8, 255));
     ctx_cfg.snr_thresh = 16'(rng.range(8, 20) * 256);
     ctx_cfg.hdr_thresh = 8'(rng.range(90, 128));
     epoch              = !epoch;

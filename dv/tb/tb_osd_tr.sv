@@ -105,7 +105,8 @@ module tb_osd_tr #(
     ctx_cfg.tr_ki = 5'd12;
     ctx_cfg.tr_kp_acq = 5'd4;
     ctx_cfg.tr_ki_acq = 5'd9;
-    ctx_cfg.cent_gain = 5'd8;
+    ctx_cfg.cent_kp = 5'd4;
+    ctx_cfg.cent_ki = 5'd9;
     cfg_epoch = 1'b0;
     glb_cfg = '0;
     glb_cfg.watchdog_limit = 16'd40;

@@ -210,6 +210,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
       uint32_t limit = std::max<uint32_t>(cfg.miss_limit, 1);
       if (n.hdr_run >= limit || n.snr_run >= limit || evt.buf_error || evt.wd_expired) {
         n.cnt.lol_count = inc_sat(f.cnt.lol_count);
+        lol_[c] = true;
         enter_cma(n);
       }
       break;
@@ -233,6 +234,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
 CtxOut Ctx::step(const CtxIn& in) {
   CtxOut out = begin(in.glb, in.cfg);
   advance(in);
+  out.lol = lol_;
   return out;
 }
 
@@ -313,6 +315,7 @@ void Ctx::advance(const CtxIn& in) {
   // state machines
   bool tick = slot_ == 0 && cyc_ == 0;
   std::array<Fsm, MAX_NSC> next = fsm_;
+  lol_.fill(false);
   for (int c = 0; c < nsc_; c++) step_fsm(c, in, tick, next[c]);
   fsm_ = next;
 

@@ -123,6 +123,7 @@ struct CtxOut {
   std::array<bool, MAX_NSC> sing_check{};
   std::array<CntOut, MAX_NSC> cnt{};
   std::array<uint32_t, MAX_NSC> foe_word{};
+  std::array<bool, MAX_NSC> lol{};  // from the inputs, set by advance
 };
 
 // -----------------------------------------------------------------------------
@@ -138,6 +139,8 @@ class Ctx {
   // step split in two: registered outputs first, then the inputs
   CtxOut begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg);
   void advance(const CtxIn& in);
+  // loss of lock counted in the cycle of the last advance
+  const std::array<bool, MAX_NSC>& lol() const { return lol_; }
   uint64_t cycle() const { return cycle_; }
 
  private:
@@ -194,6 +197,7 @@ class Ctx {
   int ptr_ = 0;
   std::array<Pending, ROUND_SLOTS> pending_{};
   std::array<Fsm, MAX_NSC> fsm_{};
+  std::array<bool, MAX_NSC> lol_{};
 };
 
 }  // namespace osd_model

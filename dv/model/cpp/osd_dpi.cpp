@@ -88,7 +88,7 @@ void osd_dm_reset(int lane) {
 }
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
-                 const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int llr_scale, int snr_thresh,
+                 const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int llr_scale, int llr_scale_16qam, int snr_thresh,
                  int hdr_thresh, int state, int clear, int snr_win_start, int lock_count, int lol_count,
                  int buf_error, int wd_expired, svBit* llr_valid, svBitVecVal* llr_tdata, svBitVecVal* llr_tuser,
                  svBit* llr_tlast, svBit* sts_valid, svBitVecVal* sts_tdata, svBit* win_done, svBit* win_pass) {
@@ -109,7 +109,7 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   }
   in.cfg.mod16 = mod16 != 0;
   in.cfg.llr_scale = static_cast<uint32_t>(llr_scale) & 0xff;
-  in.cfg.llr_scale_16qam = in.cfg.llr_scale;
+  in.cfg.llr_scale_16qam = static_cast<uint32_t>(llr_scale_16qam) & 0xff;
   in.cfg.snr_thresh = static_cast<int32_t>(osd_model::sext(static_cast<uint32_t>(snr_thresh), 16));
   in.cfg.hdr_thresh = static_cast<uint32_t>(hdr_thresh) & 0xff;
   in.state = static_cast<uint32_t>(state);
@@ -389,7 +389,7 @@ void osd_tr_reset(int lane) {
 }
 
 int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* ys, int kp, int ki, int kp_acq,
-                int ki_acq, int cent_gain, int cfg_epoch, int watchdog_limit, int state, int clear, int cma_entry,
+                int ki_acq, int cent_kp, int cent_ki, int cfg_epoch, int watchdog_limit, int state, int clear, int cma_entry,
                 int nco_wr, int nco_word, int cent_valid, int centroid, int ft_word, int sync_valid,
                 int sync_beat_idx, int sync_offset, int out_valid, int out_tag, const svBitVecVal* out_xs,
                 const svBitVecVal* out_ys, int sf_boundary, int buf_error, int wd_expired, int framed,
@@ -406,7 +406,8 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
   in.cfg.tr_ki = static_cast<uint32_t>(ki);
   in.cfg.tr_kp_acq = static_cast<uint32_t>(kp_acq);
   in.cfg.tr_ki_acq = static_cast<uint32_t>(ki_acq);
-  in.cfg.cent_gain = static_cast<uint32_t>(cent_gain);
+  in.cfg.cent_gain = static_cast<uint32_t>(cent_kp);
+  in.cfg.cent_ki = static_cast<uint32_t>(cent_ki);
   in.cfg_epoch = cfg_epoch != 0;
   in.watchdog_limit = static_cast<uint32_t>(watchdog_limit);
   in.state = static_cast<uint32_t>(state);
@@ -604,7 +605,8 @@ enum CtxOutCtxField : int {
   CO_LOL_COUNT,
   CO_ATTEMPTS,
   CO_FAILURES,
-  CO_FOE_WORD
+  CO_FOE_WORD,
+  CO_LOL
 };
 
 std::unique_ptr<osd_model::Ctx> ctx_model;
@@ -689,6 +691,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("cnt" + p + ".attempts", out.cnt[c].attempts, v[CO_ATTEMPTS]);
     d.check("cnt" + p + ".failures", out.cnt[c].failures, v[CO_FAILURES]);
     d.check_u32("foe_word" + p, out.foe_word[c], v[CO_FOE_WORD]);
+    d.check("lol" + p, out.lol[c], v[CO_LOL]);
   }
   if (d.count) {
     d.text << " (states";
@@ -891,7 +894,8 @@ enum AcqInCtxField : int {
   AI_QUAD_Y,
   AI_SING_CHECK,
   AI_DC,     // [filter] re, im: 8 values
-  AI_EQ_X = AI_DC + 8  // [lane] re, im: 2P values
+  AI_EQ_X = AI_DC + 8,  // [lane] re, im: 2P values
+  AI_SYNC_THRESH = 40
 };
 
 enum AcqOutField : int {
@@ -963,6 +967,7 @@ int osd_acq_step(const int* iv, const int* ov) {
       ci.eq_x[j] = osd_model::Cplx(v[AI_EQ_X + 2 * j], v[AI_EQ_X + 2 * j + 1]);
     }
     ci.sing_check = v[AI_SING_CHECK] != 0;
+    ci.sync_thresh = static_cast<uint32_t>(v[AI_SYNC_THRESH]);
     for (int f = 0; f < 4; f++) ci.dc[f] = osd_model::Cplx(v[AI_DC + 2 * f], v[AI_DC + 2 * f + 1]);
   }
 

@@ -132,7 +132,7 @@ void pack_status(const StatusRecord& rec, uint32_t out[4]);
 // offset 0x2C. CHANGE_TR_CENTROID: the centroid report also drives the
 // integrator of osd_tr, with cent_kp and cent_ki in LOOP_GAINS.
 enum Change : unsigned { CHANGE_REGS = 1, CHANGE_TR_CENTROID = 2 };
-constexpr unsigned CHANGES_DEFAULT = 0;
+constexpr unsigned CHANGES_DEFAULT = CHANGE_REGS | CHANGE_TR_CENTROID;
 
 unsigned changes();
 void set_changes(unsigned mask);
