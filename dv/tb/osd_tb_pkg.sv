@@ -18,11 +18,9 @@ package osd_tb_pkg;
     input int p,
     input int ntaps,
     input int slot_cycles,
-    input int lead,
-    input int changes
+    input int lead
   );
   import "DPI-C" function void osd_chain_free(input chandle model);
-  import "DPI-C" function int osd_chain_changes();
   import "DPI-C" function void osd_chain_step(
     input chandle model,
     input int in_reset,
@@ -468,7 +466,6 @@ package osd_tb_pkg;
     virtual osd_apb_if     apb_vif;
     virtual osd_port_if    vif;
     chandle                chain;
-    int                    changes;
 
     // per lane
     bit                    in_sf              [4];
@@ -496,8 +493,7 @@ package osd_tb_pkg;
 
     function new(osd_tb_cfg cfg);
       this.cfg = cfg;
-      chain    = null;
-      changes  = -1;
+      chain = null;
       for (int c = 0; c < 4; c++) begin
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
@@ -707,8 +703,7 @@ package osd_tb_pkg;
       end
       if (chain != null)
         $display(
-            "MODEL COVERAGE: every cycle of every LLR and status stream is compared with the chained model (specification changes %h) stepped from the input ports, the APB signals and reset",
-            changes);
+            "MODEL COVERAGE: every cycle of every LLR and status stream is compared with the chained model stepped from the input ports, the APB signals and reset");
       else if (osd_dm_attached(0) != 0)
         $display(
             "MODEL COVERAGE: chained model off; port LLR and status beats are compared with the osd_demap model fed from the osd_demap inputs");
@@ -723,9 +718,7 @@ package osd_tb_pkg;
     function void attach(virtual osd_apb_if apb_vif, virtual osd_port_if vif);
       this.apb_vif = apb_vif;
       this.vif     = vif;
-      void'($value$plusargs("model_changes=%h", changes));
-      chain   = osd_chain_new(cfg.nsc, cfg.p, cfg.ntaps, cfg.slot_cycles, cfg.lead, changes);
-      changes = osd_chain_changes();
+      chain = osd_chain_new(cfg.nsc, cfg.p, cfg.ntaps, cfg.slot_cycles, cfg.lead);
     endfunction
 
     // The ports are read just after the falling edge, where the driver and the

@@ -12,7 +12,6 @@ namespace osd_model {
 namespace {
 
 constexpr int HDR_LAT = 7;
-constexpr int HDR_SYNC_MIN = 48;
 constexpr int SYNC_THRESH_DELAY = 3;
 constexpr int SING_LAT = 9;
 
@@ -293,18 +292,12 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
       misses++;
     }
     if (h.beats >= 64 / p_ + 2) {
-      if (changes() & CHANGE_REGS) {
-        Later l;
-        l.due = t + SYNC_THRESH_DELAY;
-        l.beat_idx = in.cpr_beat_idx;
-        l.win[0] = h.win[0];
-        l.win[1] = h.win[1];
-        h.later.push_back(std::move(l));
-      } else {
-        Eval e;
-        e.out_cycle = t + HDR_LAT;
-        if (evaluate(c, in.cpr_beat_idx, HDR_SYNC_MIN, e)) h.evals.push_back(e);
-      }
+      Later l;
+      l.due = t + SYNC_THRESH_DELAY;
+      l.beat_idx = in.cpr_beat_idx;
+      l.win[0] = h.win[0];
+      l.win[1] = h.win[1];
+      h.later.push_back(std::move(l));
     }
   }
 }

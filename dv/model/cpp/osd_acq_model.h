@@ -79,7 +79,7 @@ class Acq {
     SyncOut sync_out;
     int shift = 0;
   };
-  // an evaluation waiting for its threshold (CHANGE_REGS)
+  // an evaluation waiting for its threshold
   struct Later {
     uint64_t due = 0;
     int beat_idx = 0;

@@ -79,12 +79,11 @@ void Cpr::reset() {
   have_cfg_ = false;
   epoch_ = false;
   cfg_ = CprCfg();
-  for (int a = 0; a < 2; a++)
-    for (int b = 0; b < 2; b++)
-      for (int k = 0; k < 2; k++) {
-        jacc_[a][b][k] = (a == b && k == 0) ? (1 << 17) : 0;
-        j16_[a][b][k] = (a == b && k == 0) ? (1 << 14) : 0;
-      }
+  identity();
+  for (int d = 0; d < 3; d++)
+    for (int a = 0; a < 2; a++)
+      for (int b = 0; b < 2; b++)
+        for (int k = 0; k < 2; k++) j16_[d][a][b][k] = j16_next_[d][a][b][k];
   init_ = true;
   psi_last_[0] = psi_last_[1] = 0;
   phi_last_[0] = phi_last_[1] = 0;
@@ -93,6 +92,18 @@ void Cpr::reset() {
   clear_slip();
   ft_word_ = 0;
   cycle_ = keep;
+}
+
+// Jacc and the next J16 at identity
+void Cpr::identity() {
+  for (int d = 0; d < 3; d++)
+    for (int a = 0; a < 2; a++)
+      for (int b = 0; b < 2; b++)
+        for (int k = 0; k < 2; k++) {
+          bool one = d == 1 && a == b && k == 0;
+          jacc_[d][a][b][k] = one ? (1 << 17) : 0;
+          j16_next_[d][a][b][k] = one ? (1 << 14) : 0;
+        }
 }
 
 void Cpr::clear_slip() {
@@ -107,6 +118,34 @@ void Cpr::clear_slip() {
 // -----------------------------------------------------------------------------
 // Entry: tracker output and per-symbol terms
 // -----------------------------------------------------------------------------
+// Tracker output and per-symbol terms of symbol n, from the J16 of this
+// cycle. Symbols before the clear are zero.
+void Cpr::form(Sym& s, uint64_t n) const {
+  for (int p = 0; p < 2; p++) {
+    int64_t tre = 0, tim = 0;
+    for (int d = -1; d <= 1; d++) {
+      int64_t m = static_cast<int64_t>(n) + d;
+      if (m < 0 || static_cast<uint64_t>(m) >= sym_base_ + syms_.size()) continue;
+      const Sym& in = static_cast<uint64_t>(m) == n ? s : sym(static_cast<uint64_t>(m));
+      const int64_t(&j)[2][2][2] = j16_[d + 1];
+      for (int q = 0; q < 2; q++) {
+        tre += j[p][q][0] * in.s[q].re - j[p][q][1] * in.s[q].im;
+        tim += j[p][q][0] * in.s[q].im + j[p][q][1] * in.s[q].re;
+      }
+    }
+    s.u[p] = Cplx(sat(asr(tre + (1 << 13), 14), 12), sat(asr(tim + (1 << 13), 14), 12));
+    Cplx v(sat(asr(tre + (1 << 16), 17), 8), sat(asr(tim + (1 << 16), 17), 8));
+    for (int k = 0; k < 16; k++) {
+      int64_t a = asr(s.u[p].re * BPS_C[k] + s.u[p].im * BPS_S[k] + 512, 10);
+      int64_t bb = asr(s.u[p].im * BPS_C[k] - s.u[p].re * BPS_S[k] + 512, 10);
+      s.m[p][k] = dist(a) + dist(bb);
+    }
+    int64_t wre = asr(v.re * v.re - v.im * v.im + 32, 6);
+    int64_t wim = asr(2 * v.re * v.im + 32, 6);
+    s.g[p] = Cplx(asr(wre * wre - wim * wim + 8, 4), asr(2 * wre * wim + 8, 4));
+  }
+}
+
 void Cpr::enter(const EqBeat& in, uint64_t c) {
   Beat b;
   b.in = in;
@@ -118,25 +157,13 @@ void Cpr::enter(const EqBeat& in, uint64_t c) {
     s.s[0] = in.x[j];
     s.s[1] = in.y[j];
     s.window = w;
-    for (int p = 0; p < 2; p++) {
-      int64_t tre = 0, tim = 0;
-      for (int q = 0; q < 2; q++) {
-        tre += j16_[p][q][0] * s.s[q].re - j16_[p][q][1] * s.s[q].im;
-        tim += j16_[p][q][0] * s.s[q].im + j16_[p][q][1] * s.s[q].re;
-      }
-      s.u[p] = Cplx(sat(asr(tre + (1 << 13), 14), 12), sat(asr(tim + (1 << 13), 14), 12));
-      Cplx v(sat(asr(tre + (1 << 16), 17), 8), sat(asr(tim + (1 << 16), 17), 8));
-      for (int k = 0; k < 16; k++) {
-        int64_t a = asr(s.u[p].re * BPS_C[k] + s.u[p].im * BPS_S[k] + 512, 10);
-        int64_t bb = asr(s.u[p].im * BPS_C[k] - s.u[p].re * BPS_S[k] + 512, 10);
-        s.m[p][k] = dist(a) + dist(bb);
-      }
-      int64_t wre = asr(v.re * v.re - v.im * v.im + 32, 6);
-      int64_t wim = asr(2 * v.re * v.im + 32, 6);
-      s.g[p] = Cplx(asr(wre * wre - wim * wim + 8, 4), asr(2 * wre * wim + 8, 4));
-    }
     syms_.push_back(s);
   }
+
+  // the tracker runs one symbol behind the beat
+  uint64_t first = b.first_sym;
+  if (first > 0) form(syms_[first - 1 - sym_base_], first - 1);
+  for (int j = 0; j < p_ - 1; j++) form(syms_[first + j - sym_base_], first + j);
   beats_.push_back(b);
   entered_++;
 
@@ -343,20 +370,25 @@ void Cpr::finish(Beat& b) {
 void Cpr::track(Beat& b) {
   int j0 = b.in.tag.beat_idx % (p_ / 2);
   int picks[2] = {j0, j0 + p_ / 2};
-  for (int p = 0; p < 2; p++)
-    for (int q = 0; q < 2; q++) {
-      int64_t gre = 0, gim = 0;
-      for (int i = 0; i < 2; i++) {
-        const Sym& s = sym(b.first_sym + picks[i]);
-        int64_t ere = b.ref.ref[i][p].re - s.u[p].re;
-        int64_t eim = b.ref.ref[i][p].im - s.u[p].im;
-        gre += ere * s.s[q].re + eim * s.s[q].im;
-        gim += eim * s.s[q].re - ere * s.s[q].im;
+  for (int d = -1; d <= 1; d++)
+    for (int p = 0; p < 2; p++)
+      for (int q = 0; q < 2; q++) {
+        int64_t gre = 0, gim = 0;
+        for (int i = 0; i < 2; i++) {
+          uint64_t n = b.first_sym + picks[i];
+          const Sym& s = sym(n);
+          int64_t m = static_cast<int64_t>(n) + d;
+          Cplx x = m < 0 ? Cplx() : sym(static_cast<uint64_t>(m)).s[q];
+          int64_t ere = b.ref.ref[i][p].re - s.u[p].re;
+          int64_t eim = b.ref.ref[i][p].im - s.u[p].im;
+          gre += ere * x.re + eim * x.im;
+          gim += eim * x.re - ere * x.im;
+        }
+        int64_t(&j)[2][2][2] = jacc_[d + 1];
+        j[p][q][0] = sat(j[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 24);
+        // the centre diagonal stays real
+        if (p != q || d != 0) j[p][q][1] = sat(j[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
       }
-      jacc_[p][q][0] = sat(jacc_[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 24);
-      // the diagonal stays real (osd_cpr 4.2)
-      if (p != q) jacc_[p][q][1] = sat(jacc_[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
-    }
 }
 
 // -----------------------------------------------------------------------------
@@ -388,10 +420,11 @@ void Cpr::advance(const CprIn& in) {
   bool wipe = in.clear || in.cma_entry;
 
   // J16 follows the Jacc held in this cycle
-  int64_t jacc_held[2][2][2];
-  for (int a = 0; a < 2; a++)
-    for (int q = 0; q < 2; q++)
-      for (int k = 0; k < 2; k++) jacc_held[a][q][k] = jacc_[a][q][k];
+  int64_t jacc_held[3][2][2][2];
+  for (int d = 0; d < 3; d++)
+    for (int a = 0; a < 2; a++)
+      for (int q = 0; q < 2; q++)
+        for (int k = 0; k < 2; k++) jacc_held[d][a][q][k] = jacc_[d][a][q][k];
 
   // scheduled steps of beats whose window is complete
   for (Beat& b : beats_) {
@@ -415,9 +448,10 @@ void Cpr::advance(const CprIn& in) {
   }
 
   // J16 register
-  for (int a = 0; a < 2; a++)
-    for (int q = 0; q < 2; q++)
-      for (int k = 0; k < 2; k++) j16_next_[a][q][k] = sat(asr(jacc_held[a][q][k] + 4, 3), 16);
+  for (int d = 0; d < 3; d++)
+    for (int a = 0; a < 2; a++)
+      for (int q = 0; q < 2; q++)
+        for (int k = 0; k < 2; k++) j16_next_[d][a][q][k] = sat(asr(jacc_held[d][a][q][k] + 4, 3), 16);
 
   // inputs of this cycle
   if (in.clear) {
@@ -426,18 +460,13 @@ void Cpr::advance(const CprIn& in) {
     return;
   }
   if (in.valid) {
-    if (!have_cfg_ || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
+    if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
     have_cfg_ = true;
     epoch_ = in.beat.tag.cfg_epoch;
     enter(in.beat, c);
   }
   if (in.cma_entry) {
-    for (int a = 0; a < 2; a++)
-      for (int q = 0; q < 2; q++)
-        for (int k = 0; k < 2; k++) {
-          jacc_[a][q][k] = (a == q && k == 0) ? (1 << 17) : 0;
-          j16_next_[a][q][k] = (a == q && k == 0) ? (1 << 14) : 0;
-        }
+    identity();
     init_ = true;
     ft_word_ = 0;
     swap_ = false;
@@ -448,9 +477,10 @@ void Cpr::advance(const CprIn& in) {
     quad_[0] = in.sync.quad_x;
     quad_[1] = in.sync.quad_y;
   }
-  for (int a = 0; a < 2; a++)
-    for (int q = 0; q < 2; q++)
-      for (int k = 0; k < 2; k++) j16_[a][q][k] = j16_next_[a][q][k];
+  for (int d = 0; d < 3; d++)
+    for (int a = 0; a < 2; a++)
+      for (int q = 0; q < 2; q++)
+        for (int k = 0; k < 2; k++) j16_[d][a][q][k] = j16_next_[d][a][q][k];
   cycle_ = c + 1;
 }
 

@@ -82,6 +82,8 @@ class Cpr {
   };
 
   void enter(const EqBeat& beat, uint64_t c);
+  void form(Sym& s, uint64_t n) const;
+  void identity();
   void unwrap(Beat& b);
   void finish(Beat& b);
   void track(Beat& b);
@@ -104,9 +106,10 @@ class Cpr {
   CprCfg cfg_;
 
   // polarization tracker, Jacc and J16 by cycle
-  int64_t jacc_[2][2][2];       // [p][q][re, im]
-  int64_t j16_[2][2][2];
-  int64_t j16_next_[2][2][2];
+  // taps d = -1, 0, +1 at index d + 1
+  int64_t jacc_[3][2][2][2];    // [d][p][q][re, im]
+  int64_t j16_[3][2][2][2];
+  int64_t j16_next_[3][2][2][2];
 
   // unwrapper
   bool init_ = true;

@@ -244,7 +244,7 @@ DemapOut Demap::step(const DemapIn& in) {
       open_ = false;
     }
     if (in.valid) {
-      if (!have_cfg_ || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
+      if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
       have_cfg_ = true;
       epoch_ = in.beat.tag.cfg_epoch;
       Entry e;

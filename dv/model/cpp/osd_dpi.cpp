@@ -406,7 +406,7 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
   in.cfg.tr_ki = static_cast<uint32_t>(ki);
   in.cfg.tr_kp_acq = static_cast<uint32_t>(kp_acq);
   in.cfg.tr_ki_acq = static_cast<uint32_t>(ki_acq);
-  in.cfg.cent_gain = static_cast<uint32_t>(cent_kp);
+  in.cfg.cent_kp = static_cast<uint32_t>(cent_kp);
   in.cfg.cent_ki = static_cast<uint32_t>(cent_ki);
   in.cfg_epoch = cfg_epoch != 0;
   in.watchdog_limit = static_cast<uint32_t>(watchdog_limit);
@@ -1012,17 +1012,11 @@ int osd_acq_step(const int* iv, const int* ov) {
 
 extern "C" {
 
-// The specification changes apply to the probes' unit models too, so the
-// scoreboard sets them before the first cycle. A negative mask keeps the
-// default.
-void* osd_chain_new(int nsc, int p, int ntaps, int slot_cycles, int lead, int changes) {
-  if (changes >= 0) osd_model::set_changes(static_cast<unsigned>(changes));
+void* osd_chain_new(int nsc, int p, int ntaps, int slot_cycles, int lead) {
   return new osd_model::Top(nsc, p, ntaps, slot_cycles, lead);
 }
 
 void osd_chain_free(void* handle) { delete static_cast<osd_model::Top*>(handle); }
-
-int osd_chain_changes() { return static_cast<int>(osd_model::changes()); }
 
 // One cycle: the ports as sampled at the rising edge that ends it. Input
 // sample s of lane c is at bit 18 * (16 * c + s).

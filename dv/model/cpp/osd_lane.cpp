@@ -60,7 +60,7 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   t.cfg.tr_ki = a.tr_ki;
   t.cfg.tr_kp_acq = a.tr_kp_acq;
   t.cfg.tr_ki_acq = a.tr_ki_acq;
-  t.cfg.cent_gain = a.cent_gain;
+  t.cfg.cent_kp = a.cent_kp;
   t.cfg.cent_ki = a.cent_ki;
   t.cfg_epoch = in.cfg_epoch;
   t.watchdog_limit = in.watchdog_limit;
@@ -106,14 +106,6 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   c.sync.quad_y = static_cast<uint8_t>(in.sync.quad_y);
   cpr_.advance(c);
 }
-
-namespace {
-unsigned changes_in_effect = CHANGES_DEFAULT;
-}
-
-unsigned changes() { return changes_in_effect; }
-
-void set_changes(unsigned mask) { changes_in_effect = mask; }
 
 void pack_status(const StatusRecord& r, uint32_t out[4]) {
   uint32_t w0 = (r.sf_count & 0xffff) | ((r.state & 7) << 16) | (uint32_t(r.framed) << 19) |

@@ -125,16 +125,4 @@ struct StatusRecord {
 
 void pack_status(const StatusRecord& rec, uint32_t out[4]);
 
-// -----------------------------------------------------------------------------
-// Specification changes not yet in the RTL, one bit each
-// -----------------------------------------------------------------------------
-// CHANGE_REGS: llr_scale_16qam in LLR bits 23:16 and SYNC_THRESH at context
-// offset 0x2C. CHANGE_TR_CENTROID: the centroid report also drives the
-// integrator of osd_tr, with cent_kp and cent_ki in LOOP_GAINS.
-enum Change : unsigned { CHANGE_REGS = 1, CHANGE_TR_CENTROID = 2 };
-constexpr unsigned CHANGES_DEFAULT = CHANGE_REGS | CHANGE_TR_CENTROID;
-
-unsigned changes();
-void set_changes(unsigned mask);
-
 }  // namespace osd_model

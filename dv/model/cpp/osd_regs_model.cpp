@@ -40,7 +40,7 @@ uint32_t merge(uint32_t old, uint32_t data, uint32_t strb, uint32_t mask) {
 
 }  // namespace
 
-Regs::Regs(int nsc, unsigned changes) : nsc_(nsc), changes_(changes) { reset(); }
+Regs::Regs(int nsc) : nsc_(nsc) { reset(); }
 
 // -----------------------------------------------------------------------------
 // Context register decode
@@ -57,7 +57,7 @@ int Regs::ctx_reg(uint32_t offset) const {
     case 0x20: return R_CMA_THRESH;
     case 0x24: return R_CMA_UPDATES;
     case 0x28: return R_SYNC_UPDATES;
-    case 0x2c: return (changes_ & CHANGE_REGS) ? R_SYNC_THRESH : -1;
+    case 0x2c: return R_SYNC_THRESH;
     default: return -1;
   }
 }
@@ -67,9 +67,9 @@ uint32_t Regs::ctx_mask(int reg) const {
     case R_CTRL: return 0x00000007;
     case R_STEPS: return 0x001f1f1f;
     case R_TR_GAINS: return 0x1f1f1f1f;
-    case R_LOOP_GAINS: return (changes_ & CHANGE_TR_CENTROID) ? 0x1f1f1f1f : 0x001f1f1f;
+    case R_LOOP_GAINS: return 0x1f1f1f1f;
     case R_CPR: return 0x000f0f3f;
-    case R_LLR: return (changes_ & CHANGE_REGS) ? 0x00ffffff : 0x0000ffff;
+    case R_LLR: return 0x00ffffff;
     case R_SNR_THRESH: return 0x0000ffff;
     case R_CMA_THRESH: return 0x0000ffff;
     case R_CMA_UPDATES: return 0x00000fff;
@@ -84,9 +84,9 @@ Regs::Set Regs::ctx_reset() const {
   s[R_CTRL] = 0;
   s[R_STEPS] = 0x00070606;
   s[R_TR_GAINS] = 0x09040c06;
-  s[R_LOOP_GAINS] = (changes_ & CHANGE_TR_CENTROID) ? LOOP_GAINS_RESET_CENTROID : LOOP_GAINS_RESET;
+  s[R_LOOP_GAINS] = 0x090a0804;
   s[R_CPR] = 0x00040320;
-  s[R_LLR] = 0x00006020 | ((changes_ & CHANGE_REGS) ? (LLR_SCALE_16QAM_RESET & 0xff) << 16 : 0);
+  s[R_LLR] = 0x00006020 | (LLR_SCALE_16QAM_RESET & 0xff) << 16;
   s[R_SNR_THRESH] = 0x00000a00;
   s[R_CMA_THRESH] = 0x00003600;
   s[R_CMA_UPDATES] = 800;
@@ -106,7 +106,7 @@ ActiveCfg Regs::decode(const Set& s) const {
   a.tr_ki = (s[R_TR_GAINS] >> 8) & 0x1f;
   a.tr_kp_acq = (s[R_TR_GAINS] >> 16) & 0x1f;
   a.tr_ki_acq = (s[R_TR_GAINS] >> 24) & 0x1f;
-  a.cent_gain = s[R_LOOP_GAINS] & 0x1f;
+  a.cent_kp = s[R_LOOP_GAINS] & 0x1f;
   a.cent_ki = (s[R_LOOP_GAINS] >> 24) & 0x1f;
   a.trk_step = (s[R_LOOP_GAINS] >> 8) & 0x1f;
   a.ft_gain = (s[R_LOOP_GAINS] >> 16) & 0x1f;
@@ -115,14 +115,13 @@ ActiveCfg Regs::decode(const Set& s) const {
   a.miss_limit = (s[R_CPR] >> 16) & 0xf;
   a.llr_scale = s[R_LLR] & 0xff;
   a.hdr_thresh = (s[R_LLR] >> 8) & 0xff;
-  // without CHANGE_REGS one scale serves both modulations
-  a.llr_scale_16qam = (changes_ & CHANGE_REGS) ? (s[R_LLR] >> 16) & 0xff : a.llr_scale;
+  a.llr_scale_16qam = (s[R_LLR] >> 16) & 0xff;
   a.snr_thresh = static_cast<int32_t>(sext(s[R_SNR_THRESH], 16));
   a.cma_thresh = s[R_CMA_THRESH] & 0xffff;
   a.cma_updates = s[R_CMA_UPDATES] & 0xfff;
   a.rde_updates = s[R_SYNC_UPDATES] & 0xfff;
   a.dd_updates = (s[R_SYNC_UPDATES] >> 16) & 0xfff;
-  a.sync_thresh = (changes_ & CHANGE_REGS) ? s[R_SYNC_THRESH] & 0x7f : SYNC_THRESH_RESET;
+  a.sync_thresh = s[R_SYNC_THRESH] & 0x7f;
   return a;
 }
 

@@ -12,12 +12,10 @@
 namespace osd_model {
 
 // -----------------------------------------------------------------------------
-// Reset values of the changed fields
+// Reset values of the newest fields
 // -----------------------------------------------------------------------------
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
-constexpr uint32_t LOOP_GAINS_RESET = 0x000a0808;
-constexpr uint32_t LOOP_GAINS_RESET_CENTROID = 0x090a0804;
 
 // -----------------------------------------------------------------------------
 // Active control sets as the units see them
@@ -32,7 +30,7 @@ struct ActiveCfg {
   uint32_t tr_ki = 0;
   uint32_t tr_kp_acq = 0;
   uint32_t tr_ki_acq = 0;
-  uint32_t cent_gain = 0;  // cent_kp with CHANGE_TR_CENTROID
+  uint32_t cent_kp = 0;
   uint32_t cent_ki = 0;
   uint32_t cpr_window = 0;
   uint32_t trk_step = 0;
@@ -81,7 +79,7 @@ struct RegsIn {
 // -----------------------------------------------------------------------------
 class Regs {
  public:
-  Regs(int nsc, unsigned changes);
+  explicit Regs(int nsc);
   void reset();
   // outputs of the cycle, all from registers
   RegsOut begin() const;
@@ -113,7 +111,6 @@ class Regs {
   ActiveCfg decode(const Set& set) const;
 
   int nsc_;
-  unsigned changes_;
   std::array<Set, MAX_NSC> shadow_{};
   std::array<Set, MAX_NSC> active_{};
   std::array<bool, MAX_NSC> apply_{};

@@ -150,7 +150,6 @@ void Tr::advance(const TrIn& in) {
     mu_ = adv - step * (1 << 21);
   }
 
-  const bool centroid_pi = (changes() & CHANGE_TR_CENTROID) != 0;
   if (active) {
     // loop registers: DELTA and INTEG from the step registered last cycle
     bool gardner = false;
@@ -163,11 +162,7 @@ void Tr::advance(const TrIn& in) {
         inc = l.inc;
       }
     }
-    if (centroid_pi) {
-      if (gardner || cv_) integ_ = clamp(integ_ + (gardner ? inc : 0) + (cv_ ? cinc_ : 0), 1 << 27);
-    } else if (gardner) {
-      integ_ = clamp(integ_ + inc, 1 << 27);
-    }
+    if (gardner || cv_) integ_ = clamp(integ_ + (gardner ? inc : 0) + (cv_ ? cinc_ : 0), 1 << 27);
     // gain shifts on the detector output visible now
     for (const Detect& d : detect_) {
       if (d.visible == c && alive(d.start)) {
@@ -219,7 +214,7 @@ void Tr::advance(const TrIn& in) {
 
     // centroid kick
     if (in.cent_valid) {
-      int64_t kick = -((static_cast<int64_t>(in.centroid) * (1 << 15)) >> in.cfg.cent_gain);
+      int64_t kick = -((static_cast<int64_t>(in.centroid) * (1 << 15)) >> in.cfg.cent_kp);
       kick_ = clamp((emit ? 0 : kick_) + kick, 1 << 19);
     } else if (emit) {
       kick_ = 0;
@@ -227,7 +222,7 @@ void Tr::advance(const TrIn& in) {
   }
 
   // centroid increment, reloaded in every cycle
-  cv_ = centroid_pi && active && in.cent_valid;
+  cv_ = active && in.cent_valid;
   if (cv_) cinc_ = -((static_cast<int64_t>(in.centroid) * (1 << 15)) >> in.cfg.cent_ki);
 
   if (active) {

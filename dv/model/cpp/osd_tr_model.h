@@ -18,7 +18,7 @@ struct TrCfg {
   uint32_t tr_ki = 12;
   uint32_t tr_kp_acq = 4;
   uint32_t tr_ki_acq = 9;
-  uint32_t cent_gain = 8;  // cent_kp with CHANGE_TR_CENTROID
+  uint32_t cent_kp = 4;
   uint32_t cent_ki = 9;
 };
 
