@@ -28,8 +28,8 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top coverage cases frames \
-        $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep \
+        coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -103,10 +103,18 @@ cases:
 	$(PYTHON) dv/tests/gen_cases.py --nsc $(CASE_NSC) --p $(CASE_P) --out $(BUILD)/cases/nsc$(CASE_NSC)_p$(CASE_P)
 
 # -----------------------------------------------------------------------------
-# Top-level tests and lane models, dv/tests/top.list
+# Top-level tests and lane models, with the sweep builds that CI runs
 # -----------------------------------------------------------------------------
+TOP_LISTS    ?= dv/tests/top.list dv/tests/sweep_ci.list
+
 test-top:
-	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS)
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS) $(addprefix --list ,$(TOP_LISTS))
+
+# Parameter sweep, CI builds and the rest
+test-sweep:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/sweep --jobs $(JOBS) \
+	  --list dv/tests/sweep_ci.list --list dv/tests/sweep.list
+
 
 test: test-unit test-py test-top
 
@@ -116,7 +124,7 @@ test: test-unit test-py test-top
 # Every unit and top-level build carries line and cover-point counters, so
 # this target only merges what make test left behind. No data is a failure.
 COV_DIR      := $(BUILD)/coverage
-COV_DATA      = $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/*.dat)
+COV_DATA      = $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*.dat)
 
 coverage:
 	mkdir -p $(COV_DIR)
