@@ -125,29 +125,4 @@ struct StatusRecord {
 
 void pack_status(const StatusRecord& rec, uint32_t out[4]);
 
-// -----------------------------------------------------------------------------
-// Coverage of the lane chain, bit mask of the units modelled
-// -----------------------------------------------------------------------------
-enum Unit : int { UNIT_DEMAP = 1, UNIT_CPR = 2, UNIT_MIMO = 4, UNIT_TR = 8, UNIT_SHARED = 16 };
-int coverage();
-
-// -----------------------------------------------------------------------------
-// Lane: input beats in, LLR and status beats out
-// -----------------------------------------------------------------------------
-class Lane {
- public:
-  Lane(int p, int ntaps);
-  ~Lane();
-  int p() const { return p_; }
-  void input(const InBeat& beat);
-  bool pop_llr(LlrBeat& beat);
-  bool pop_status(StatusRecord& rec);
-
- private:
-  int p_;
-  int ntaps_;
-  std::deque<LlrBeat> llr_;
-  std::deque<StatusRecord> sts_;
-};
-
 }  // namespace osd_model
