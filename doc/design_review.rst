@@ -228,3 +228,124 @@ here with the same columns.
      - The capture buffer also matches the ``framed`` tag bit, which the
        frame-lock preset sets with the jump.
      - ``make formal`` (``osd_upd_cap.pair_jump``)
+
+4 Review of the landed design
+=============================
+
+A review of the landed RTL, testbench and flow against the requirements,
+and the work that followed it, gave the cases below. The same columns are
+used, and a case that is still open names its entry in the known-issues
+list.
+
+.. list-table:: Findings of the review of the landed design
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - At a DGD of T/2 with both principal states equally excited and a
+       sampling offset of 100 ppm, the Gardner error of both polarizations
+       vanishes. The tap centroid only kicked the phase, so the loop
+       integrator never learned the offset and the taps walked off centre.
+     - serious
+     - The centroid is a second error input of the loop, with its own
+       proportional and integral gains (``cent_kp``, ``cent_ki``). The
+       phase margin at one report per served slot is given in the
+       ``osd_tr`` unit document.
+     - ``unit-osd_tr`` (offset of +100 and -100 ppm learned from centroid
+       reports alone); ``corner_dgd_half`` still fails (known issue 6)
+   * - 26
+     - A polarization rotation after a DGD of T/2 leaves dispersive
+       crosstalk behind the engine's lag, which a one-tap tracker cancels
+       only in part.
+     - serious
+     - The tracker is a three-tap symbol-spaced 2x2 filter, adapted every
+       beat, one symbol behind the beat so that the latency in beats is
+       unchanged.
+     - ``unit-osd_cpr`` (known three-tap crosstalk, beat edges with gaps);
+       ``fxp_rot50k_after_dgd`` still fails (known issue 7)
+   * - 27
+     - One LLR scale served both modulations. At the default about 5% of
+       16QAM LLRs were zero, and a modulation change needed a second write
+       at the same boundary.
+     - minor
+     - One scale per modulation in each context's shadow set, 1.0 for QPSK
+       and 4.0 for 16QAM by default.
+     - ``unit-osd_demap``, ``unit-osd_regs``, ``iso_sweep_mod``,
+       ``ber_16qam``
+   * - 28
+     - Each unit model was driven by the RTL's own inputs, so an error in
+       what passes between units, or two units wrong in the same way, was
+       not seen by the scoreboard.
+     - serious
+     - The scoreboard compares every LLR and status beat with a chained
+       model of the whole block, driven only by the input ports, the APB
+       transfers and reset.
+     - every top-level test
+   * - 29
+     - Synthesis of ``osd_mimo`` at the default size reached 1.4 million
+       generic cells and did not finish, so the block had never been timed.
+     - serious
+     - One slice module per output symbol and polarization, synthesized
+       once, with three real products per complex tap.
+     - ``unit-osd_mimo``, ``model_mimo``, ``make synth-unit UNIT=osd_mimo``
+   * - 30
+     - The engine's capture buffer held about 79 kbit of flops at the
+       default build.
+     - minor
+     - Window storage in RAMs behind ``osd_ram_1r1w``, tags and references
+       in flops, read in the issue cycle.
+     - ``unit-osd_upd``, ``make formal`` (``osd_upd_cap.*``), ``smoke``
+   * - 31
+     - The header-search threshold was a constant, and the loss-of-lock
+       interrupt was raised from its counter, so none was raised once the
+       counter saturated.
+     - minor
+     - Context register ``SYNC_THRESH``, and a one-cycle loss-of-lock event
+       that sets the interrupt.
+     - ``unit-osd_acq``, ``unit-osd_regs``, ``unit-osd_ctx``,
+       ``sync_thresh``, ``lol_irq``
+   * - 32
+     - CI took about an hour on eight cores, so it would not land within
+       its time limit on a two-core machine.
+     - serious
+     - Unit tests and mutants share one set of flags with unoptimized C++,
+       so mutant builds come mostly from a compiler cache. The top-level
+       tests of the sweep run on small builds.
+     - ``make ci`` on two cores (README, section 4)
+   * - 33
+     - After a closing beat the scoreboard took no model beat, so every
+       later beat of that lane was compared one beat late.
+     - minor
+     - The closing beat is taken from the model like any other.
+     - ``iso_sweep_c3``, ``resets``
+   * - 34
+     - The models of ``osd_cpr`` and ``osd_demap`` took the control set
+       only on an epoch change, not at a superframe start, and disagreed
+       with the RTL at a modulation change.
+     - minor
+     - The models take the control set at a ``sof`` beat, as the unit
+       documents say.
+     - ``corner``, ``iso_sweep_mod``
+   * - 35
+     - A soft reset of a tracking context whose next superframe follows
+       TLAST without a gap clears the context in the cycle of the next
+       ``sof`` beat, so a closing beat and a cut status record follow a
+       superframe that had already ended.
+     - minor
+     - Open. The unit documents, the RTL and the model agree with each
+       other but not with the interface specification.
+     - ``resets``, ``corner`` (known issue 19)
+   * - 36
+     - A build that meets the lead rule with short slots (four contexts,
+       P = 2, three-cycle slots) cannot acquire with the reset register
+       values, because the acquisition window of 64 rounds is shorter than
+       a superframe.
+     - minor
+     - Open. The specification must bound ``SLOT_CYCLES`` or scale the
+       reset value of ``ACQ_WINDOW`` with the build.
+     - ``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9`` (known issue 22)
