@@ -8,6 +8,7 @@ dv/tb/osd_tr_probe.sv
 dv/tb/osd_ctx_probe.sv
 dv/tb/osd_upd_probe.sv
 dv/tb/osd_acq_probe.sv
+dv/tb/osd_stream_dump.sv
 dv/tb/tb_osd.sv
 dv/model/cpp/osd_dpi.cpp
 dv/model/cpp/osd_lane.cpp
