@@ -85,6 +85,33 @@ def run(exe, args, log):
     return any(line.startswith("TEST PASSED") for line in log.read_text().splitlines())
 
 
+def post_check(exe, params, args, log):
+    """+post=SCRIPT[,SCRIPT] runs dv/tests/SCRIPT.py after the test.
+
+    The script gets the build, the case and the stream dumps of the test, and
+    its output is added to the test log. The test passes only when every
+    script exits with 0.
+    """
+    opts = dict(a[1:].split("=", 1) for a in args if a.startswith("+") and "=" in a)
+    if "post" not in opts:
+        return True
+    nsc, p, ntaps = params[:3]
+    cmd = ["--case-dir", opts.get("case_dir", ""), "--case", opts.get("case", ""),
+           "--nsc", str(nsc), "--p", str(p), "--ntaps", str(ntaps)]
+    for key, flag in (("sts_dump", "--sts"), ("llr_dump", "--llr")):
+        if key in opts:
+            cmd += [flag, str(exe.parent / opts[key])]
+    ok = True
+    with open(log, "a") as f:
+        for script in opts["post"].split(","):
+            f.write(f"post: {script}\n")
+            f.flush()
+            rc = subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / f"{script}.py"), *cmd],
+                                cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode
+            ok = ok and rc == 0
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "top")
@@ -125,6 +152,7 @@ def main():
             ok = ok and run(exe, args + ["+iso_variant=1", f"+iso_ref={dump}"], log)
         else:
             ok = run(exe, args, log)
+            ok = post_check(exe, params, args, log) and ok
         return (name, expect, "PASS" if ok else "FAIL")
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
