@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# corner_check.py : lock, quadrant and slip checks of a corner case
+# ==============================================================================
+"""Checks from the stream dumps that every context of a corner case locks
+and holds.
+
+    python3 dv/tests/corner_check.py --case-dir DIR --case slip_pilot \\
+        --nsc 2 --p 4 --sts slip_pilot.sts --llr slip_pilot.llr
+
+Every context must send at least --min-sfs whole superframes, lose no lock
+once in TRACK, and decide the bits of every whole superframe with a BER
+below 0.05 (a wrong quadrant or frame gives 0.25 or more). No superframe
+without frame lock may report a slip correction. A case with a
+carrier step (jumps) must also report at least one slip correction in the
+superframe of the step. A case marked relock must instead lose its lock
+and return to TRACK.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+import llr_ber
+import osd_dumps
+from osd_dumps import DumpError
+
+sys.path.insert(0, str(osd_dumps.ROOT / "dv" / "tests"))
+import gen_cases  # noqa: E402
+
+SF_BER_LIMIT = 0.05
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--nsc", type=int, required=True)
+    parser.add_argument("--p", type=int, required=True)
+    parser.add_argument("--ntaps", type=int, default=None)
+    parser.add_argument("--sts", required=True)
+    parser.add_argument("--llr", required=True)
+    parser.add_argument("--min-sfs", type=int, default=3)
+    args = parser.parse_args(argv)
+
+    try:
+        subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
+        beats = osd_dumps.read_sts(args.sts)
+        head, llr = osd_dumps.read_llr(args.llr, args.p)
+    except DumpError as exc:
+        print(f"CORNER ERROR {exc}")
+        return 2
+
+    failed = False
+    relock = gen_cases.CASES[args.case].get("relock", False)
+    print(f"CORNER case {args.case}, P = {args.p}")
+    for c, sc in enumerate(subcarriers):
+        frame = sc["frame"]
+        cfg = gen_cases.case_cfg(args.case, c)
+        mine = [b for b in beats if b["ctx"] == c]
+        track = [i for i, b in enumerate(mine) if b["state"] == osd_dumps.TRACK]
+        states = " ".join(str(b["state"]) for b in mine)
+        print(f"CORNER ctx {c}: states per superframe {states}")
+
+        # the pilot rule is off until frame lock
+        early = [b for b in mine if not b["framed"] and b["slips"]]
+        if early:
+            print(f"CORNER FAIL ctx {c}: slip correction without frame lock at cycle "
+                  f"{early[0]['cycle']}")
+            failed = True
+
+        # lock held from the first TRACK on, or lost once and taken again
+        lost = []
+        if track:
+            first = mine[track[0]]
+            lost = [b for b in mine[track[0]:] if b["lol_count"] != first["lol_count"]]
+        if relock:
+            again = [b for b in lost if b["state"] == osd_dumps.TRACK]
+            print(f"CORNER ctx {c}: lock lost at cycle "
+                  f"{lost[0]['cycle'] if lost else None}, TRACK again at cycle "
+                  f"{again[0]['cycle'] if again else None}")
+            if not again:
+                print(f"CORNER FAIL ctx {c}: no loss of lock and return to TRACK")
+                failed = True
+        elif lost:
+            print(f"CORNER FAIL ctx {c}: lock lost at cycle {lost[0]['cycle']}")
+            failed = True
+
+        # bits of every whole superframe
+        placed = []
+        for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
+            nb = 4 if mod16 else 2
+            got = values[mask][:, :, :nb]
+            best = None
+            for sf in np.unique(frame["sf"]):
+                sent = llr_ber.tx_bits(frame, sf, mod16)
+                if sent is None:
+                    continue
+                err = int(np.sum((got < 0) != (sent[mask][:, :, :nb] == 1)))
+                if best is None or err < best[0]:
+                    best = (err, int(sf))
+            ber = best[0] / got.size if best else 1.0
+            print(f"CORNER ctx {c}: superframe at cycle {cycle} is sent superframe "
+                  f"{best[1] if best else None}, BER {ber:.3e}")
+            if ber > SF_BER_LIMIT:
+                print(f"CORNER FAIL ctx {c}: BER {ber:.3e} above {SF_BER_LIMIT}")
+                failed = True
+            else:
+                placed.append(best[1])
+        if len(placed) < args.min_sfs:
+            print(f"CORNER FAIL ctx {c}: {len(placed)} whole superframes decided, "
+                  f"{args.min_sfs} needed")
+            failed = True
+
+        # slip corrections at a carrier step
+        for symbol, angle in cfg.jumps:
+            sf = (cfg.start_symbol + symbol) // osd_dumps.SF
+            ends = osd_dumps.sf_end_cycles(sc, args.p)
+            tolerance = osd_dumps.SF // args.p // 4
+            hit = [b for b in mine
+                   if osd_dumps.match_sf(b["cycle"], ends, 60, tolerance) == sf]
+            slips = sum(b["slips"] for b in hit)
+            print(f"CORNER ctx {c}: carrier step of {angle:+.3f} rad in superframe {sf}, "
+                  f"{slips} slip corrections reported there")
+            if slips == 0:
+                print(f"CORNER FAIL ctx {c}: no slip correction for the carrier step")
+                failed = True
+    print("CORNER FAILED" if failed else "CORNER PASSED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

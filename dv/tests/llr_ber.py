@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# llr_ber.py : BER of the RTL's LLR stream against theory
+# ==============================================================================
+"""Hard decisions of the dumped LLRs against the bits of the case's .sym
+file, for every whole superframe on the LLR stream.
+
+    python3 dv/tests/llr_ber.py --case-dir DIR --case ber_16qam \\
+        --nsc 2 --p 4 --llr ber_16qam.llr
+
+The hard decision is the sign bit, so a negative LLR decides 1 and any
+other decides 0. A zero LLR therefore decides 0, which is right for half of
+the bits on average, and the count of zero LLRs is printed. Each LLR
+superframe is placed on the transmitted superframe whose payload bits it
+matches best. The implied SNR is the Es/N0 at which AWGN theory gives the
+measured BER, and the penalty is the channel SNR minus the implied SNR.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+
+import osd_dumps
+from osd_dumps import DumpError
+
+sys.path.insert(0, str(osd_dumps.ROOT / "dv" / "model"))
+import osd_theory  # noqa: E402
+
+LIMIT_DB = 0.5
+ALIGN_BER = 0.2
+
+
+def superframes(head, llr, c, p):
+    """Whole superframes of one context as (LLRs (8192, 2, 4), payload mask, mod16)."""
+    rows = np.nonzero(head[:, 1] == c)[0]
+    out = []
+    start = None
+    for r in rows:
+        cycle, _, cut, sof, mod16, payload, tlast = head[r]
+        if sof:
+            start = r
+        if tlast and start is not None:
+            span = rows[(rows >= start) & (rows <= r)]
+            if not cut and span.size == osd_dumps.SF // p:
+                values = llr[span].reshape(-1, 2, 4)
+                mask = ((head[span, 5][:, None] >> np.arange(p)) & 1).reshape(-1).astype(bool)
+                out.append((values, mask, bool(head[start, 4]), int(head[start, 0])))
+            start = None
+    return out
+
+
+def tx_bits(frame, sf, mod16):
+    """Sent bits of the payload of one transmitted superframe, (symbols, 2, 4)."""
+    sel = np.nonzero(frame["sf"] == sf)[0]
+    if sel.size != osd_dumps.SF:
+        return None
+    codes = frame["codes"][:, sel].T
+    bits = np.zeros((osd_dumps.SF, 2, 4), dtype=np.int64)
+    if mod16:
+        # i1 q1 i0 q0, code MSB first
+        for b in range(4):
+            bits[:, :, b] = (codes >> (3 - b)) & 1
+    else:
+        bits[:, :, 0] = (codes >> 1) & 1
+        bits[:, :, 1] = codes & 1
+    return bits
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--nsc", type=int, required=True)
+    parser.add_argument("--p", type=int, required=True)
+    parser.add_argument("--ntaps", type=int, default=None)
+    parser.add_argument("--llr", required=True, help="LLR dump of the test")
+    parser.add_argument("--sts", help="status dump of the test, not used")
+    parser.add_argument("--limit", type=float, default=LIMIT_DB)
+    parser.add_argument("--min-sfs", type=int, default=2)
+    args = parser.parse_args(argv)
+
+    try:
+        subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
+        head, llr = osd_dumps.read_llr(args.llr, args.p)
+    except DumpError as exc:
+        print(f"BER ERROR {exc}")
+        return 2
+
+    failed = False
+    print(f"BER case {args.case}, P = {args.p}, limit {args.limit} dB")
+    for c, sc in enumerate(subcarriers):
+        frame = sc["frame"]
+        snr_db = float(sc["meta"]["snr_db"])
+        mod = sc["mod"]
+        errors = 0
+        bits = 0
+        zeros = 0
+        placed = []
+        for values, mask, mod16, cycle in superframes(head, llr, c, args.p):
+            if mod16 != (mod == "16qam"):
+                print(f"BER ERROR ctx {c}: superframe at cycle {cycle} has mod16 {int(mod16)}")
+                failed = True
+                continue
+            nb = 4 if mod16 else 2
+            got = values[mask][:, :, :nb]
+            best = None
+            for sf in np.unique(frame["sf"]):
+                sent = tx_bits(frame, sf, mod16)
+                if sent is None:
+                    continue
+                sent = sent[mask][:, :, :nb]
+                err = int(np.sum((got < 0) != (sent == 1)))
+                if best is None or err < best[0]:
+                    best = (err, int(sf))
+            if best is None or best[0] / got.size > ALIGN_BER:
+                print(f"BER ERROR ctx {c}: superframe at cycle {cycle} matches no sent superframe")
+                failed = True
+                continue
+            errors += best[0]
+            bits += got.size
+            zeros += int(np.sum(got == 0))
+            placed.append(best[1])
+        if len(placed) < args.min_sfs:
+            print(f"BER FAIL ctx {c}: {len(placed)} whole superframes, {args.min_sfs} needed")
+            failed = True
+            continue
+        ber = errors / bits
+        theory = float(osd_theory.ber(mod, snr_db))
+        implied = osd_theory.implied_snr_db(mod, max(ber, 1e-9))
+        penalty = snr_db - implied
+        print(f"BER ctx {c}: {mod} at {snr_db:.2f} dB, superframes {placed}, BER {ber:.4e} "
+              f"({errors} of {bits} bits, {zeros} zero LLRs), theory {theory:.4e}, "
+              f"implied SNR {implied:.2f} dB, penalty {penalty:.2f} dB, limit {args.limit} dB, "
+              f"{'met' if penalty <= args.limit else 'MISSED'}")
+        failed |= penalty > args.limit
+    print("BER FAILED" if failed else "BER PASSED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
