@@ -28,6 +28,7 @@ ROUND_SLOTS = 16
 TR_LAT      = 12
 MIMO_LAT    = 8
 CPR_LAT     = 24
+TRK_DELAY   = 29                  # tracker update to the first beat using it
 FOE_POINTS  = 256
 FOE_PERIODS = 8
 HDR_SYNC_MIN = 48
@@ -77,9 +78,9 @@ class RxCfg:
     tr_ki: float = 2.0 ** -17
     tr_kp_acq: float = 2.0 ** -6     # CMA and FOE
     tr_ki_acq: float = 2.0 ** -17
-    cent_gain: float = 2.0 ** -4
-    cent_ki: float = 0.0
-    cent_span: int = 2
+    cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
+    cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
+    cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
     cpr_window: int = 32
     bps_phases: int = 16
@@ -206,6 +207,8 @@ class Lane:
         self.hist = np.zeros((2, self.ntaps - 1), dtype=complex)
         # osd_cpr
         self.jones = np.eye(2, dtype=complex)
+        self.jones_pending = collections.deque()
+        self.now = 0
         self.pending = collections.deque()
         self.sym_u = []          # tracker outputs per beat, (2, P)
         self.metric = []         # per-beat BPS metrics, (2, P, 16)
@@ -240,6 +243,7 @@ class Lane:
         self.ft_pending.clear()
         self.nco_epoch += 1
         self.jones = np.eye(2, dtype=complex)
+        self.jones_pending.clear()
         self.psi_last = None
         self.framed = False
         self.swap = 0
@@ -295,16 +299,15 @@ class Lane:
         self.tr_adjust += kp * error
 
     def centroid(self, taps):
-        # Only taps within cent_span of the spike count, so that the floor of
-        # small taps does not pull the centroid toward the window centre.
         energy = np.sum(np.abs(taps) ** 2, axis=0)
         k = np.arange(self.ntaps)
-        energy = np.where(np.abs(k - self.centre) <= self.cfg.cent_span, energy, 0.0)
+        if self.cfg.cent_span is not None:
+            energy = np.where(np.abs(k - self.centre) <= self.cfg.cent_span, energy, 0.0)
         return float(np.sum(k * energy) / max(np.sum(energy), 1e-30))
 
     def centroid_report(self, taps):
         error = self.centroid(taps) - self.centre
-        self.tr_adjust -= self.cfg.cent_gain * error
+        self.tr_adjust -= self.cfg.cent_kp * error
         self.tr_int -= self.cfg.cent_ki * error
 
     # --------------------------------------------------------------------------
@@ -324,6 +327,9 @@ class Lane:
     # osd_cpr, header lane and osd_demap
     # --------------------------------------------------------------------------
     def cpr_accept(self, y, tag):
+        self.now = tag["cycle_now"]
+        while self.jones_pending and self.jones_pending[0][0] <= self.now:
+            self.jones += self.jones_pending.popleft()[1]
         u = self.jones @ y
         test = np.arange(self.cfg.bps_phases) * (math.pi / 2 / self.cfg.bps_phases)
         r = u[..., None] * np.exp(-1j * test)
@@ -407,7 +413,7 @@ class Lane:
         # frequency tracking into the NCO, after the lane delay
         if tag["state"] in (SYNC, TRACK):
             delay = TR_LAT + MIMO_LAT + 19
-            self.ft_pending.append((tag["cycle_now"] + delay,
+            self.ft_pending.append((self.now + delay,
                                     self.cfg.ft_gain * advance / (2 * math.pi * 2 * self.p)))
 
         # polarization tracker from the two picks
@@ -416,7 +422,11 @@ class Lane:
         if tag["state"] in (SYNC, TRACK):
             err = ref[:, picks] - u[:, picks]
             grad = err @ np.conj(y[:, picks]).T
-            self.jones += self.cfg.trk_step * grad / 18.0
+            # The phase estimate owns the row phase, so the diagonal stays
+            # real. An adapted diagonal phase drifts, and the engine, whose
+            # references follow J, turns the taps after it.
+            grad[[0, 1], [0, 1]] = grad[[0, 1], [0, 1]].real
+            self.jones_pending.append((self.now + TRK_DELAY, self.cfg.trk_step * grad / 18.0))
 
         # outputs after quadrant offset and swap
         if tag["framed"]:
