@@ -61,6 +61,9 @@ class ChanCfg:
     rot_place: str = "after"         # "before" or "after" the DGD
     jones: tuple = None              # fixed 2x2 Jones matrix, after all else
     ppm: float = 0.0                 # receiver sample clock offset
+    jumps: tuple = ()                # (symbol, rad) carrier phase steps
+    freq_steps: tuple = ()           # (symbol, Hz) new carrier offset from there
+    long_gaps: tuple = ()            # (symbol, cycles) extra input gaps
     timing: float = 0.0              # static delay in symbol periods
     rms: float = TARGET_RMS
 
@@ -237,9 +240,14 @@ def make_channel(cfg):
     # lasers
     t = np.arange(n_samples) / (SPS * RS_HZ)
     phase = 2.0 * math.pi * cfg.freq_hz * t
+    for symbol, hz in sorted(cfg.freq_steps):
+        since = t[SPS * symbol:] - t[SPS * symbol]
+        phase[SPS * symbol:] = phase[SPS * symbol] + 2.0 * math.pi * hz * since
     if cfg.linewidth_hz > 0.0:
         step = math.sqrt(2.0 * math.pi * cfg.linewidth_hz / (SPS * RS_HZ))
         phase = phase + np.cumsum(step * rng_phase.standard_normal(n_samples))
+    for symbol, angle in cfg.jumps:
+        phase[SPS * symbol:] += angle
     x = x * np.exp(1j * phase)
 
     # receiver sample clock
@@ -290,6 +298,9 @@ def make_stimulus(cfg, p):
                             words[1].reshape(n_beats, 2 * p)], axis=1)
     rng_fill = chan["rng_fill"]
     valid = valid_pattern(n_beats, rng_fill)
+    for symbol, cycles in sorted(cfg.long_gaps, reverse=True):
+        at = np.nonzero(np.cumsum(valid) == symbol // p)[0][0] + 1
+        valid = np.concatenate([valid[:at], np.zeros(cycles, dtype=np.int8), valid[at:]])
     lines = rng_fill.integers(0, 1 << 18, (valid.size, 4 * p))
     lines[valid == 1] = beats
     return dict(valid=valid, words=lines, chan=chan, gain=gain, p=p,

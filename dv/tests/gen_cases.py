@@ -93,6 +93,83 @@ CASES = {
              freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
              rot_rate=50e3, rot_place="before", start_symbol=1700),
     ]),
+    "full_mix_b": dict(superframes=10, subcarriers=[
+        dict(seed=1311, mods=("16qam",), snr_db=20.0, linewidth_hz=200e3,
+             freq_hz=120e6, dgd_symbols=0.4, psp_theta=Q4,
+             rot_rate=50e3, rot_angle=2.2, rot_place="after", ppm=30.0,
+             timing=0.12, start_symbol=519),
+        dict(seed=1312, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=-350e6, dgd_symbols=0.5, psp_theta=0.6,
+             rot_rate=50e3, rot_angle=0.9, rot_place="before", ppm=-100.0,
+             timing=0.55, start_symbol=8100),
+    ]),
+    "offset_350": dict(superframes=8, subcarriers=[
+        dict(seed=2001, mods=("16qam",), snr_db=20.0, linewidth_hz=200e3,
+             freq_hz=350e6, rot_angle=0.5, start_symbol=2222),
+        dict(seed=2002, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-350e6, rot_angle=1.2, start_symbol=6100),
+    ]),
+    "linewidth": dict(superframes=8, subcarriers=[
+        dict(seed=2101, mods=("16qam",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-40e6, rot_angle=0.2, start_symbol=3333),
+        dict(seed=2102, mods=("16qam",), snr_db=17.0, linewidth_hz=200e3,
+             freq_hz=60e6, rot_angle=0.9, timing=0.5, start_symbol=7000),
+    ]),
+    "ppm_100": dict(superframes=8, subcarriers=[
+        dict(seed=2201, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=150e6, ppm=100.0, timing=0.3, start_symbol=1000),
+        dict(seed=2202, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-150e6, ppm=-100.0, timing=0.7, start_symbol=5000),
+    ]),
+    "dgd_quarter": dict(superframes=8, subcarriers=[
+        dict(seed=2301, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             dgd_symbols=0.25, psp_theta=0.5, rot_rate=20e3, rot_place="after",
+             start_symbol=4000),
+        dict(seed=2302, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             dgd_symbols=0.35, psp_theta=1.0, rot_rate=20e3, rot_place="before",
+             start_symbol=800),
+    ]),
+    # same seed and start on both, so the rotation is the only difference
+    "rot50k_pair": dict(superframes=8, pair=True, subcarriers=[
+        dict(seed=2401, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             rot_angle=0.3, start_symbol=1500),
+        dict(seed=2401, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             rot_angle=0.3, rot_rate=50e3, start_symbol=1500),
+    ]),
+    # the SNR at which theory gives a 16QAM BER of 1e-2
+    "ber_16qam": dict(superframes=8, subcarriers=[
+        dict(seed=2501, mods=("16qam",), snr_db=13.9, freq_hz=100e6,
+             rot_angle=0.4, start_symbol=2600),
+        dict(seed=2502, mods=("16qam",), snr_db=13.9, freq_hz=-180e6,
+             rot_angle=1.0, start_symbol=6600),
+    ]),
+    # a quarter-turn carrier step on the pilot at symbol 3264 of superframe 5
+    "slip_pilot": dict(superframes=8, subcarriers=[
+        dict(seed=2601, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             jumps=((5 * SF + 3264 - 700, math.pi / 2),), start_symbol=700),
+        dict(seed=2602, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             jumps=((5 * SF + 3264 - 4100, -math.pi / 2),), start_symbol=4100),
+    ]),
+    # input gaps of 20 to 60 cycles, each longer than a phase-search window
+    "long_gaps": dict(superframes=8, subcarriers=[
+        dict(seed=2701, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=200e6, long_gaps=tuple((k * 5000 + 777, 20 + 10 * (k % 5))
+                                            for k in range(1, 13)),
+             start_symbol=1900),
+        dict(seed=2702, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-200e6, long_gaps=tuple((k * 4100 + 333, 60 - 10 * (k % 5))
+                                             for k in range(1, 16)),
+             start_symbol=5200),
+    ]),
+    # input lost for longer than the watchdog while the offset changes sign
+    "relock_sign": dict(superframes=10, relock=True, subcarriers=[
+        dict(seed=2801, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=300e6, freq_steps=((4 * SF + 2000 - 900, -300e6),),
+             long_gaps=((4 * SF + 2000 - 900, 5000),), start_symbol=900),
+        dict(seed=2802, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-250e6, freq_steps=((4 * SF + 1000 - 6000, 250e6),),
+             long_gaps=((4 * SF + 1000 - 6000, 5000),), start_symbol=6000),
+    ]),
     "mod_change": dict(superframes=8, subcarriers=[
         dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
