@@ -82,6 +82,7 @@ class RxCfg:
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
+    trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
     cpr_window: int = 32
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
@@ -206,8 +207,10 @@ class Lane:
         self.bank = np.zeros((4, self.ntaps), dtype=complex)
         self.hist = np.zeros((2, self.ntaps - 1), dtype=complex)
         # osd_cpr
-        self.jones = np.eye(2, dtype=complex)
+        self.jones = self.identity()
         self.jones_pending = collections.deque()
+        self.trk_hold = np.zeros((2, 2), dtype=complex)
+        self.sym_y = []          # tracker inputs per beat, (2, P)
         self.now = 0
         self.pending = collections.deque()
         self.sym_u = []          # tracker outputs per beat, (2, P)
@@ -242,7 +245,7 @@ class Lane:
         self.ft_word = 0.0
         self.ft_pending.clear()
         self.nco_epoch += 1
-        self.jones = np.eye(2, dtype=complex)
+        self.jones = self.identity()
         self.jones_pending.clear()
         self.psi_last = None
         self.framed = False
@@ -326,20 +329,44 @@ class Lane:
     # --------------------------------------------------------------------------
     # osd_cpr, header lane and osd_demap
     # --------------------------------------------------------------------------
+    @staticmethod
+    def identity():
+        """Tracker taps for symbol offsets -1, 0 and +1, centre at identity."""
+        taps = np.zeros((3, 2, 2), dtype=complex)
+        taps[1] = np.eye(2)
+        return taps
+
     def cpr_accept(self, y, tag):
         self.now = tag["cycle_now"]
         while self.jones_pending and self.jones_pending[0][0] <= self.now:
             self.jones += self.jones_pending.popleft()[1]
-        u = self.jones @ y
+
+        # The tracker runs one symbol behind the beat, because the last
+        # symbol needs the first of the next beat. The new outputs are
+        # u(mP - 1) to u(mP + P - 2).
+        ext = np.concatenate([self.trk_hold, y], axis=1)
+        self.trk_hold = ext[:, -2:]
+        p = self.p
+        u_new = sum(self.jones[k] @ ext[:, k:k + p] for k in range(3))
         test = np.arange(self.cfg.bps_phases) * (math.pi / 2 / self.cfg.bps_phases)
-        r = u[..., None] * np.exp(-1j * test)
+        r = u_new[..., None] * np.exp(-1j * test)
         if self.cfg.bps_l2:
-            metric = np.abs(r - decide(r, True)) ** 2
+            m_new = np.abs(r - decide(r, True)) ** 2
         else:
-            metric = l1_metric(r.real) + l1_metric(r.imag)
+            m_new = l1_metric(r.real) + l1_metric(r.imag)
+        v_new = -(u_new ** 4)
+
+        # complete the previous beat, open this one
+        if self.sym_u:
+            self.sym_u[-1][:, -1] = u_new[:, 0]
+            self.metric[-1][:, -1] = m_new[:, 0]
+            self.vv[-1][:, -1] = v_new[:, 0]
+        u = np.concatenate([u_new[:, 1:], np.zeros((2, 1), dtype=complex)], axis=1)
+        metric = np.concatenate([m_new[:, 1:], np.zeros_like(m_new[:, :1])], axis=1)
         self.sym_u.append(u)
+        self.sym_y.append(y)
         self.metric.append(metric)
-        self.vv.append(-(u ** 4))
+        self.vv.append(np.concatenate([v_new[:, 1:], np.zeros((2, 1), dtype=complex)], axis=1))
         self.pending.append(dict(y=y, u=u, tag=tag))
         if len(self.pending) <= self.lookahead:
             return None
@@ -421,11 +448,16 @@ class Lane:
         picks = [j0, j0 + self.p // 2]
         if tag["state"] in (SYNC, TRACK):
             err = ref[:, picks] - u[:, picks]
-            grad = err @ np.conj(y[:, picks]).T
-            # The phase estimate owns the row phase, so the diagonal stays
-            # real. An adapted diagonal phase drifts, and the engine, whose
-            # references follow J, turns the taps after it.
-            grad[[0, 1], [0, 1]] = grad[[0, 1], [0, 1]].real
+            before = self.sym_y[b - 1][:, -1:] if b > 0 else np.zeros((2, 1), dtype=complex)
+            ext = np.concatenate([before, y, self.sym_y[b + 1][:, :1]], axis=1)
+            grad = np.zeros((3, 2, 2), dtype=complex)
+            for k in range(3 if self.cfg.trk_taps == 3 else 1):
+                d = k - 1 if self.cfg.trk_taps == 3 else 0
+                grad[d + 1] = err @ np.conj(ext[:, np.array(picks) + 1 + d]).T
+            # The phase estimate owns the row phase, so the centre diagonal
+            # stays real. An adapted diagonal phase drifts, and the engine,
+            # whose references follow the tracker, turns the taps after it.
+            grad[1, [0, 1], [0, 1]] = grad[1, [0, 1], [0, 1]].real
             self.jones_pending.append((self.now + TRK_DELAY, self.cfg.trk_step * grad / 18.0))
 
         # outputs after quadrant offset and swap
