@@ -18,40 +18,66 @@ failure is reported without failing the run.
      - Issue
      - Reason or state
    * - 1
-     - Acquisition on the RTL is tested on AWGN cases only. The impaired
-       cases (carrier offset, phase noise, DGD, rotation, sampling offset,
-       the Rs/8 edge and the singularity) are not run at the top level.
-     - Case files exist (``dv/tests/gen_cases.py``), the tests are not in
-       the list yet.
+     - The impaired and corner cases run at the top level only at the
+       reduced build (two subcarriers, P = 4, 7 taps) and on ten
+       superframes, so a test scores at most six superframes in TRACK, and
+       the third and fourth subcarriers of ``full_mix`` run as
+       ``full_mix_b``. Acquisition times are not measured on these cases.
+     - Run time. The floating-point receiver takes about 70 s of one core
+       per test.
    * - 2
-     - Fixed-point penalty of 0.3 dB against the floating-point model is not
-       measured.
-     - The comparison of the two receivers on the same samples is not built.
+     - The fixed-point penalty misses 0.3 dB on ``full_mix_b`` subcarrier 0
+       (16QAM, 20 dB, DGD of 0.4 symbol, rotation of 50 krad/s after the
+       DGD, 30 ppm): 0.99 dB on average and 1.41 dB at worst, growing from
+       one superframe to the next (``fxp_full_mix_b``). On
+       ``rot50k_after_dgd`` the QPSK subcarrier misses by 3.1 dB on average
+       (``fxp_rot50k_after_dgd``).
+     - The RTL SNR falls from 16.0 to 13.8 dB over five superframes and the
+       model's from 16.5 to 15.2 dB. Not analysed. The dispersive crosstalk
+       of entry 7 and the timing loop of entry 6 are the likely causes.
    * - 3
-     - 16QAM BER within 0.5 dB of theory at 1e-2 is not measured on the
-       RTL. At the default LLR scale of 1.0 about 5% of the 16QAM LLRs are
-       zero, which costs about 2e-2 in BER if they are counted as guesses.
-     - On the floating-point model the penalty is 0.47 dB, which leaves
-       almost no margin for the fixed-point loss. The default LLR scale
-       suits QPSK, and 16QAM needs a larger one programmed by software.
+     - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL: at 13.9 dB the
+       BER is 4.5e-2 against 1.0e-2, an implied SNR 3.1 dB below the channel
+       (``ber_16qam``). At the default LLR scale of 1.0 about 11% of the
+       16QAM LLRs are zero, and the hard decision of a zero LLR is 0.
+     - On the floating-point model the penalty is 0.53 dB with the
+       three-tap tracker (entry 20), so no margin is left for the
+       fixed-point loss. The default LLR scale suits QPSK, and 16QAM needs a
+       larger one programmed by software.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).
      - Settle threshold and step not yet tuned together.
    * - 5
-     - On the floating-point model the tracking penalty at 50 krad/s is about
-       0.6 dB (``test_tracking_penalty_50krad``).
-     - The one-tap tracker removes only part of the engine's lag.
+     - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
+       model with the three-tap tracker at P = 8 and 11 taps
+       (``test_tracking_penalty_50krad``), against 0.61 dB with one tap. At
+       the reduced build it is 0.62 dB on the one-tap RTL and 0.41 dB on the
+       three-tap model (``fxp_rot50k_pair``).
+     - The tracker removes only part of the engine's lag.
    * - 6
-     - At DGD of T/2 the timing loop drifts and frame lock is lost on the
-       floating-point model (``dgd_half``, ``rot50k_after_dgd``).
+     - At DGD of T/2 the timing loop drifts. On the floating-point model,
+       with the centroid in both loop paths and the three-tap tracker,
+       ``dgd_half`` stays in SYNC for four superframes and
+       ``rot50k_after_dgd`` enters TRACK at an output SNR of -6.3 dB
+       (``test_osd_cases``). The static DGD channel of
+       ``dv/model/osd_trk_study.py`` gives 12.0 dB at 18 dB with the loop
+       running and 16.8 dB with it held. On the RTL (``corner_dgd_half``)
+       subcarrier 0 enters TRACK and then decides its bits with a BER of
+       0.27 to 0.5 while slips are corrected in every superframe, and
+       subcarrier 1 loses its lock. The RTL does not reach TRACK on
+       ``rot50k_before_dgd`` or on ``full_mix_b`` subcarrier 1, which the
+       model holds, and neither receiver does on ``full_mix`` subcarrier 0.
      - The Gardner error summed over both polarizations vanishes at T/2 for
-       any principal-state angle, and the tap-centroid term moves too slowly
-       to hold the timing.
+       any principal-state angle. The RTL runs measured the timing loop
+       without the centroid in its integral path.
    * - 7
-     - A polarization rotation after the DGD leaves dispersive crosstalk
-       that a one-tap tracker cannot cancel.
-     - Open. A short symbol-spaced tracker is the likely fix.
+     - A polarization rotation of 50 krad/s after a DGD of T/2 costs 1.82 dB
+       on the floating-point model with the three-tap tracker and the timing
+       loop held, and 13.4 dB with one tap. Before the DGD it costs 0.28 dB,
+       and without DGD 0.48 dB (``osd_trk_study.py --hold``).
+     - The side taps cancel only part of the crosstalk seen through the
+       half-symbol delay. The RTL with three taps is not measured here.
    * - 8
      - The chained lane model of the scoreboard is not built.
      - Every unit is checked by its own probe in every cycle, and the
@@ -89,15 +115,36 @@ failure is reported without failing the run.
      - Synthesis of ``osd_mimo`` at the default size reached 1.4 million
        generic cells and did not finish on the flow machine.
    * - 16
-     - The floating-point model keeps the free phase of the polarization
-       tracker's diagonal that the RTL no longer adapts.
-     - The model's tracking penalty (entry 5) may change once it follows.
+     - In SYNC the RTL issues a row shift (``cmd.shift_row``) that the
+       ``osd_ctx`` model does not expect, so the model check stops the
+       test (``fxp_full_mix_b``, ``corner_pol_singular``,
+       ``fxp_rot50k_after_dgd``).
+     - Seen since the row-shift path runs at the top level. Not analysed.
+       The specification decides which side is fixed.
    * - 17
      - The ``isolation`` test runs for one context position and one
        disturbance of the others.
      - The sweep over positions and behaviours is not built.
    * - 18
-     - The row-shift path from the header search through ``osd_ctx`` to
-       the engine, and the Rs/4 retry at the spectrum edge, are not run at
-       the top level.
-     - Each part is tested in its own unit testbench only.
+     - The row-shift path runs at the top level only on the impaired cases,
+       where it disagrees with the model (entry 16). The Rs/4 retry runs in
+       ``corner_edge_rs8``, where subcarrier 0 at +Rs/8 misses one header
+       search and then locks, but the test does not read the NCO word to
+       confirm the move.
+     - The status record does not carry the NCO word.
+   * - 19
+     - After a loss of lock by the input watchdog and a return to TRACK at
+       the opposite carrier offset, the LLR stream of the context is one
+       beat ahead of the ``osd_demap`` model, and the run stops on too many
+       errors (``corner_relock_sign``, subcarrier 1). Subcarrier 0 is still
+       in SYNC when the run stops.
+     - Not analysed. The specification decides which side is fixed.
+   * - 20
+     - With the three-tap tracker the floating-point model's 16QAM BER at
+       13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
+       (``test_16qam_ber_1e2_within_half_db``, expected to fail). With one
+       tap it was 0.47 dB.
+     - The side taps add adaptation noise on a channel without DGD. Behind a
+       DGD of T/2 the timing drift of entry 6 still dominates. With the
+       timing loop held, ``dv/model/osd_trk_study.py --hold`` gives the
+       tracker alone.

@@ -41,7 +41,7 @@ def main(argv=None):
     parser.add_argument("--ntaps", type=int, default=None)
     parser.add_argument("--sts", required=True)
     parser.add_argument("--llr", required=True)
-    parser.add_argument("--min-sfs", type=int, default=3)
+    parser.add_argument("--min-sfs", type=int, default=2)
     args = parser.parse_args(argv)
 
     try:
