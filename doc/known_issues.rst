@@ -28,13 +28,15 @@ failure is reported without failing the run.
    * - 2
      - The fixed-point penalty misses 0.3 dB on ``full_mix_b`` subcarrier 0
        (16QAM, 20 dB, DGD of 0.4 symbol, rotation of 50 krad/s after the
-       DGD, 30 ppm): 0.99 dB on average and 1.41 dB at worst, growing from
+       DGD, 30 ppm): 1.71 dB on average and 2.24 dB at worst, growing from
        one superframe to the next (``fxp_full_mix_b``). On
-       ``rot50k_after_dgd`` the QPSK subcarrier misses by 3.1 dB on average
-       (``fxp_rot50k_after_dgd``).
-     - The RTL SNR falls from 16.0 to 13.8 dB over five superframes and the
-       model's from 16.5 to 15.2 dB. Not analysed. The dispersive crosstalk
-       of entry 7 and the timing loop of entry 6 are the likely causes.
+       ``rot50k_after_dgd`` the QPSK subcarrier misses by 3.8 dB on average
+       (``fxp_rot50k_after_dgd``). Both were measured with the one-tap RTL
+       against the three-tap model. Against the one-tap model the misses
+       were 0.99 dB and 3.1 dB.
+     - The RTL SNR falls from 16.0 to 13.8 dB over five superframes. Not
+       analysed further. The dispersive crosstalk of entry 7 and the timing
+       loop of entry 6 are the likely causes.
    * - 3
      - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL: at 13.9 dB the
        BER is 4.5e-2 against 1.0e-2, an implied SNR 3.1 dB below the channel
@@ -69,8 +71,17 @@ failure is reported without failing the run.
        ``rot50k_before_dgd`` or on ``full_mix_b`` subcarrier 1, which the
        model holds, and neither receiver does on ``full_mix`` subcarrier 0.
      - The Gardner error summed over both polarizations vanishes at T/2 for
-       any principal-state angle. The RTL runs measured the timing loop
-       without the centroid in its integral path.
+       any principal-state angle, but its pattern noise does not. Both
+       Gardner paths integrate that noise without a restoring force, so on
+       ``dgd_half`` at 0 ppm the model's loop integrator wanders to -7 ppm
+       and the SNR of the decision-directed equalizer falls from 12 to 9 dB
+       in SYNC while the centroid stays within 0.03 sample. With the whole
+       loop held the case enters TRACK at 16.5 dB. With the Gardner paths
+       off and the centroid alone, the centroid over all 11 taps (offsets
+       -4 to +6 from the centre) reads about 0.2 sample above the one over
+       the centre 5 taps, and its integral path drifts by about 5 ppm in
+       4,000 cycles. The RTL runs measured the timing loop without the
+       centroid in its integral path.
    * - 7
      - A polarization rotation of 50 krad/s after a DGD of T/2 costs 1.82 dB
        on the floating-point model with the three-tap tracker and the timing
