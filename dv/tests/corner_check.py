@@ -119,7 +119,8 @@ def main(argv=None):
             ends = osd_dumps.sf_end_cycles(sc, args.p)
             tolerance = osd_dumps.SF // args.p // 4
             hit = [b for b in mine
-                   if osd_dumps.match_sf(b["cycle"], ends, 60, tolerance) == sf]
+                   if osd_dumps.match_sf(b["cycle"], ends, osd_dumps.status_latency(args.p),
+                                         tolerance) == sf]
             slips = sum(b["slips"] for b in hit)
             print(f"CORNER ctx {c}: carrier step of {angle:+.3f} rad in superframe {sf}, "
                   f"{slips} slip corrections reported there")

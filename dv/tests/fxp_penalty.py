@@ -26,16 +26,12 @@ from osd_dumps import DumpError
 
 LIMIT_DB = 0.3
 
-# input beat to status beat: osd_tr, osd_mimo, osd_cpr with its lookahead,
-# osd_demap and the status cycle
-LATENCY = 12 + 8 + 24 + 8 + 1
-
 
 def rtl_sf_snr(beats, c, ends, p):
     """SNR of every RTL superframe held wholly in TRACK, by transmitted superframe."""
     mine = [b for b in beats if b["ctx"] == c]
     tolerance = osd_dumps.SF // p // 4
-    latency = LATENCY + -(-15 // p)
+    latency = osd_dumps.status_latency(p)
     out = {}
     unmatched = []
     for prev, beat in zip(mine, mine[1:]):

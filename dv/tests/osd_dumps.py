@@ -7,6 +7,7 @@ Every reader raises DumpError on a line it cannot parse or a file it cannot
 find, so that a check which cannot run fails.
 """
 
+import math
 import pathlib
 import sys
 
@@ -112,6 +113,12 @@ def sf_end_cycles(sc, p):
         if beat < beat_line.size:
             ends[int(sf)] = int(beat_line[beat])
     return ends
+
+
+def status_latency(p):
+    """Input beat to status beat: osd_tr, osd_mimo, osd_cpr with its lookahead
+    beats, osd_demap and the status cycle."""
+    return 12 + 8 + 24 + math.ceil(15 / p) + 8 + 1
 
 
 def match_sf(cycle, ends, latency, tolerance):
