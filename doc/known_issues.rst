@@ -77,11 +77,11 @@ failure is reported without failing the run.
        and the SNR of the decision-directed equalizer falls from 12 to 9 dB
        in SYNC while the centroid stays within 0.03 sample. With the whole
        loop held the case enters TRACK at 16.5 dB. With the Gardner paths
-       off and the centroid alone, the centroid over all 11 taps (offsets
-       -4 to +6 from the centre) reads about 0.2 sample above the one over
-       the centre 5 taps, and its integral path drifts by about 5 ppm in
-       4,000 cycles. The RTL runs measured the timing loop without the
-       centroid in its integral path.
+       off and the centroid alone, the centroid stays between +0.02 and
+       +0.13 sample, the integrator drifts to -5.7 ppm in 4,000 cycles and
+       SYNC is reached only after 3,100 cycles, so the centroid loop alone
+       is too slow to hold the timing during acquisition. The RTL runs
+       measured the timing loop without the centroid in its integral path.
    * - 7
      - A polarization rotation of 50 krad/s after a DGD of T/2 costs 1.82 dB
        on the floating-point model with the three-tap tracker and the timing
