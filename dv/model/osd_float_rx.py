@@ -28,6 +28,7 @@ ROUND_SLOTS = 16
 TR_LAT      = 12
 MIMO_LAT    = 8
 CPR_LAT     = 24
+TRK_DELAY   = 29                  # tracker update to the first beat using it
 FOE_POINTS  = 256
 FOE_PERIODS = 8
 HDR_SYNC_MIN = 48
@@ -77,10 +78,11 @@ class RxCfg:
     tr_ki: float = 2.0 ** -17
     tr_kp_acq: float = 2.0 ** -6     # CMA and FOE
     tr_ki_acq: float = 2.0 ** -17
-    cent_gain: float = 2.0 ** -4
-    cent_ki: float = 0.0
-    cent_span: int = 2
+    cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
+    cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
+    cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
+    trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
     cpr_window: int = 32
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
@@ -205,7 +207,11 @@ class Lane:
         self.bank = np.zeros((4, self.ntaps), dtype=complex)
         self.hist = np.zeros((2, self.ntaps - 1), dtype=complex)
         # osd_cpr
-        self.jones = np.eye(2, dtype=complex)
+        self.jones = self.identity()
+        self.jones_pending = collections.deque()
+        self.trk_hold = np.zeros((2, 2), dtype=complex)
+        self.sym_y = []          # tracker inputs per beat, (2, P)
+        self.now = 0
         self.pending = collections.deque()
         self.sym_u = []          # tracker outputs per beat, (2, P)
         self.metric = []         # per-beat BPS metrics, (2, P, 16)
@@ -239,7 +245,8 @@ class Lane:
         self.ft_word = 0.0
         self.ft_pending.clear()
         self.nco_epoch += 1
-        self.jones = np.eye(2, dtype=complex)
+        self.jones = self.identity()
+        self.jones_pending.clear()
         self.psi_last = None
         self.framed = False
         self.swap = 0
@@ -295,16 +302,15 @@ class Lane:
         self.tr_adjust += kp * error
 
     def centroid(self, taps):
-        # Only taps within cent_span of the spike count, so that the floor of
-        # small taps does not pull the centroid toward the window centre.
         energy = np.sum(np.abs(taps) ** 2, axis=0)
         k = np.arange(self.ntaps)
-        energy = np.where(np.abs(k - self.centre) <= self.cfg.cent_span, energy, 0.0)
+        if self.cfg.cent_span is not None:
+            energy = np.where(np.abs(k - self.centre) <= self.cfg.cent_span, energy, 0.0)
         return float(np.sum(k * energy) / max(np.sum(energy), 1e-30))
 
     def centroid_report(self, taps):
         error = self.centroid(taps) - self.centre
-        self.tr_adjust -= self.cfg.cent_gain * error
+        self.tr_adjust -= self.cfg.cent_kp * error
         self.tr_int -= self.cfg.cent_ki * error
 
     # --------------------------------------------------------------------------
@@ -323,17 +329,44 @@ class Lane:
     # --------------------------------------------------------------------------
     # osd_cpr, header lane and osd_demap
     # --------------------------------------------------------------------------
+    @staticmethod
+    def identity():
+        """Tracker taps for symbol offsets -1, 0 and +1, centre at identity."""
+        taps = np.zeros((3, 2, 2), dtype=complex)
+        taps[1] = np.eye(2)
+        return taps
+
     def cpr_accept(self, y, tag):
-        u = self.jones @ y
+        self.now = tag["cycle_now"]
+        while self.jones_pending and self.jones_pending[0][0] <= self.now:
+            self.jones += self.jones_pending.popleft()[1]
+
+        # The tracker runs one symbol behind the beat, because the last
+        # symbol needs the first of the next beat. The new outputs are
+        # u(mP - 1) to u(mP + P - 2).
+        ext = np.concatenate([self.trk_hold, y], axis=1)
+        self.trk_hold = ext[:, -2:]
+        p = self.p
+        u_new = sum(self.jones[k] @ ext[:, k:k + p] for k in range(3))
         test = np.arange(self.cfg.bps_phases) * (math.pi / 2 / self.cfg.bps_phases)
-        r = u[..., None] * np.exp(-1j * test)
+        r = u_new[..., None] * np.exp(-1j * test)
         if self.cfg.bps_l2:
-            metric = np.abs(r - decide(r, True)) ** 2
+            m_new = np.abs(r - decide(r, True)) ** 2
         else:
-            metric = l1_metric(r.real) + l1_metric(r.imag)
+            m_new = l1_metric(r.real) + l1_metric(r.imag)
+        v_new = -(u_new ** 4)
+
+        # complete the previous beat, open this one
+        if self.sym_u:
+            self.sym_u[-1][:, -1] = u_new[:, 0]
+            self.metric[-1][:, -1] = m_new[:, 0]
+            self.vv[-1][:, -1] = v_new[:, 0]
+        u = np.concatenate([u_new[:, 1:], np.zeros((2, 1), dtype=complex)], axis=1)
+        metric = np.concatenate([m_new[:, 1:], np.zeros_like(m_new[:, :1])], axis=1)
         self.sym_u.append(u)
+        self.sym_y.append(y)
         self.metric.append(metric)
-        self.vv.append(-(u ** 4))
+        self.vv.append(np.concatenate([v_new[:, 1:], np.zeros((2, 1), dtype=complex)], axis=1))
         self.pending.append(dict(y=y, u=u, tag=tag))
         if len(self.pending) <= self.lookahead:
             return None
@@ -407,7 +440,7 @@ class Lane:
         # frequency tracking into the NCO, after the lane delay
         if tag["state"] in (SYNC, TRACK):
             delay = TR_LAT + MIMO_LAT + 19
-            self.ft_pending.append((tag["cycle_now"] + delay,
+            self.ft_pending.append((self.now + delay,
                                     self.cfg.ft_gain * advance / (2 * math.pi * 2 * self.p)))
 
         # polarization tracker from the two picks
@@ -415,8 +448,17 @@ class Lane:
         picks = [j0, j0 + self.p // 2]
         if tag["state"] in (SYNC, TRACK):
             err = ref[:, picks] - u[:, picks]
-            grad = err @ np.conj(y[:, picks]).T
-            self.jones += self.cfg.trk_step * grad / 18.0
+            before = self.sym_y[b - 1][:, -1:] if b > 0 else np.zeros((2, 1), dtype=complex)
+            ext = np.concatenate([before, y, self.sym_y[b + 1][:, :1]], axis=1)
+            grad = np.zeros((3, 2, 2), dtype=complex)
+            for k in range(3 if self.cfg.trk_taps == 3 else 1):
+                d = k - 1 if self.cfg.trk_taps == 3 else 0
+                grad[d + 1] = err @ np.conj(ext[:, np.array(picks) + 1 + d]).T
+            # The phase estimate owns the row phase, so the centre diagonal
+            # stays real. An adapted diagonal phase drifts, and the engine,
+            # whose references follow the tracker, turns the taps after it.
+            grad[1, [0, 1], [0, 1]] = grad[1, [0, 1], [0, 1]].real
+            self.jones_pending.append((self.now + TRK_DELAY, self.cfg.trk_step * grad / 18.0))
 
         # outputs after quadrant offset and swap
         if tag["framed"]:
