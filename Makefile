@@ -141,6 +141,7 @@ ci:
 	$(MAKE) elab
 	$(MAKE) -j4 JOBS=2 test-unit test-py
 	$(MAKE) test-top
+	$(MAKE) coverage
 	$(MAKE) -j3 formal
 	$(MAKE) -j4 mutants
 
