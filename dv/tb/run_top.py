@@ -65,9 +65,13 @@ def build(out, params, jobs):
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
            "--coverage-line", "--coverage-user",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
-           "-CFLAGS", f"-std=c++17 -O1 -I{ROOT}/dv/model/cpp",
+           "-CFLAGS", f"-std=c++17 -I{ROOT}/dv/model/cpp",
+           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
            "--top-module", top, *generics, "-Mdir", str(mdir),
            "-o", f"V{top}", "--build-jobs", str(jobs)]
+    # The slow-path files hold the constructors and the coverage tables,
+    # which run once, so they are compiled without optimization. They were
+    # most of the build time at -O1.
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as log:
         ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
@@ -155,14 +159,17 @@ def main():
     if unknown or not tests:
         print(f"top: no test named {' '.join(unknown)}" if unknown else "top: no test selected")
         return 1
-    # Two builds at a time with half the jobs each, the largest first, so the
-    # long default build starts at once and the small ones fill in beside it
+    # Builds of two compile jobs each, as many at a time as the jobs allow
+    # and at least two, the largest first, so the long default build starts
+    # at once and the small ones fill in beside it. A build spends most of
+    # its time in a few large files, so more builds beat more jobs per build.
     def size(params):
         return 0 if isinstance(params[0], str) else params[0] * params[1] * params[2]
 
     builds = sorted({params for _, params, _, _ in tests}, key=size, reverse=True)
-    share = max(1, opts.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+    workers = max(2, opts.jobs // 2)
+    share = max(1, opts.jobs // workers)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         exes = dict(zip(builds, pool.map(lambda params: build(out, params, share), builds)))
 
     # Case files first, then every test in parallel
