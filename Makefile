@@ -132,7 +132,7 @@ coverage:
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv \
-	  $(COV_DIR)/report.txt
+	  $(COV_DIR)/report.txt dv/coverage/known.tsv
 
 # Unit builds four at a time with two compile jobs each, then the
 # top-level builds with every core

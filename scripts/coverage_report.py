@@ -4,12 +4,14 @@
 # =============================================================================
 """Reads merged Verilator coverage and checks it against the plan.
 
-    python3 scripts/coverage_report.py MERGED.dat EXCLUSIONS.tsv REPORT.txt
+    python3 scripts/coverage_report.py MERGED.dat EXCLUSIONS.tsv REPORT.txt [KNOWN.tsv]
 
 Line and branch points are counted per source line of rtl/, summed over
 every instance.  A line or branch listed in the exclusion table, with its
 reason, is left out of both counts.  Cover points are the user points of
 the RTL and the testbench, and every one must be hit unless it is excluded.
+A cover point named in the known table (name, known-issue entry) is still
+reported as not hit, but does not fail the check, like a known test.
 The exit status is 0 when the file parses and every total meets its goal,
 1 on a miss and 2 when the data cannot be read.
 """
@@ -48,18 +50,31 @@ def exclusions(path):
     return rules
 
 
+def known_points(path):
+    known = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t")
+        if len(parts) < 2 or not parts[1].strip():
+            raise ValueError(f"known cover point without its entry: {line!r}")
+        known[parts[0]] = parts[1]
+    return known
+
+
 def excluded(rules, name, line):
     return any(name.endswith(target) and first <= line <= last for target, first, last, _ in rules)
 
 
 def main():
-    if len(sys.argv) != 4:
+    if len(sys.argv) not in (4, 5):
         print(__doc__)
         return 2
-    data, table, report = sys.argv[1:]
+    data, table, report = sys.argv[1:4]
     try:
         points = list(records(data))
         rules = exclusions(table)
+        known = known_points(sys.argv[4]) if len(sys.argv) == 5 else {}
     except (OSError, ValueError) as err:
         print(f"coverage: {err}")
         return 2
@@ -112,12 +127,14 @@ def main():
                    f" {row[3]:6d}/{row[2]:<6d} {pct(row[1], row[0]):6.1f}% {pct(row[3], row[2]):6.1f}%")
     line_pct = pct(totals[1], totals[0])
     branch_pct = pct(totals[3], totals[2])
-    missed = sorted(key for key, count in cover.items() if count == 0)
+    unhit = sorted(key for key, count in cover.items() if count == 0)
+    missed = [key for key in unhit if key[2] not in known]
     out.append(f"{'total':32s} {totals[1]:6d}/{totals[0]:<6d} {totals[3]:6d}/{totals[2]:<6d}"
                f" {line_pct:6.1f}% {branch_pct:6.1f}%")
-    out.append(f"cover points: {len(cover) - len(missed)} of {len(cover)} hit")
-    for name, line, point in missed:
-        out.append(f"  not hit: {pathlib.Path(name).name}:{line} {point}")
+    out.append(f"cover points: {len(cover) - len(unhit)} of {len(cover)} hit")
+    for name, line, point in unhit:
+        note = f" (known issue {known[point]})" if point in known else ""
+        out.append(f"  not hit: {pathlib.Path(name).name}:{line} {point}{note}")
     out.append(f"exclusions: {len(rules)}")
     pathlib.Path(report).write_text("\n".join(out) + "\n")
     print("\n".join(out))
@@ -127,7 +144,8 @@ def main():
         return 2
     ok = line_pct >= GOAL and branch_pct >= GOAL and not missed
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, goal {GOAL:.0f}%,"
-          f" {len(missed)} cover points not hit: {'met' if ok else 'missed'}")
+          f" {len(missed)} cover points not hit and {len(unhit) - len(missed)} known:"
+          f" {'met' if ok else 'missed'}")
     return 0 if ok else 1
 
 
