@@ -37,13 +37,15 @@ test or run that covers it.
      - serious
      - SYNC runs RDE and DD while the header search waits, and TRACK is
        qualified by a 1,024-symbol SNR window after frame lock.
-     - ``unit-osd_ctx`` (SYNC exit), ``unit-osd_demap`` (short windows), ``acq_lone``, ``acq_all``
+     - ``unit-osd_ctx`` (SYNC exit), ``unit-osd_demap`` (short windows), ``acq_lone``, ``acq_lone_r1``,
+       ``acq_lone_r2``, ``acq_all``, ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, ``acq_four_full``
    * - 3
      - With 3% of a tracking context's symbols, the engine alone loses about
        0.5 dB at 50 krad/s.
      - serious
      - One-tap 2x2 polarization tracker in ``osd_cpr``, adapted every beat.
-     - ``unit-osd_cpr`` (tracker), ``make test-py`` (tracking penalty, known issue 5)
+     - ``unit-osd_cpr`` (tracker), ``fxp_rot50k_pair`` (penalty on the RTL and the model),
+       ``make test-py`` (tracking penalty, known issue 5)
    * - 4
      - The frame-sync slip dropped samples ahead of an NCO that advanced per
        output sample, a carrier phase step of 2.8 rad at +350 MHz.
@@ -57,21 +59,24 @@ test or run that covers it.
      - serious
      - Every entry to CMA clears the NCO acquisition word, the CPR frequency
        integrator, the unwrapper and the tracker. The estimate is absolute.
-     - ``unit-osd_tr`` and ``unit-osd_cpr`` (``cma_entry`` clears in mid-traffic)
+     - ``unit-osd_tr`` and ``unit-osd_cpr`` (``cma_entry`` clears in mid-traffic),
+       ``corner_relock_sign`` (lock lost at -250 MHz, regained at +250 MHz)
    * - 6
      - A tracking context whose input stopped never reached another
        superframe boundary and could not be reset or disabled.
      - serious
      - Input watchdog. An OFF context or one whose watchdog has expired
        applies its shadow set at once.
-     - ``unit-osd_tr`` (watchdog), ``unit-osd_regs`` (copy of an OFF or watchdog-expired context), ``unit-osd_demap`` (closing beat on the watchdog)
+     - ``unit-osd_tr`` (watchdog), ``unit-osd_regs`` (copy of an OFF or watchdog-expired context), ``unit-osd_demap`` (closing beat on the watchdog),
+       ``backoff`` (a dark leaf returns and acquires), ``iso_sweep_c0`` to ``iso_sweep_c3`` (outages)
    * - 7
      - A dark lane held the shared frequency estimator, so the next context
        missed its window.
      - serious
      - Hard cycle limit per service. Leaving CMA or FOE, or a clear, drops
        the request or service in the same cycle, and a clear wins.
-     - ``unit-osd_acq`` (limit on a dark lane, clear during a service, clear meeting a request)
+     - ``unit-osd_acq`` (limit on a dark lane, clear during a service, clear meeting a request),
+       ``backoff`` and ``iso_sweep_c0`` to ``iso_sweep_c3`` (dark, reset and never-converging leaves beside acquiring ones)
    * - 8
      - A bank load forbidden while a swap was pending either stalled every
        context or moved onto another context's cycle.
@@ -85,7 +90,8 @@ test or run that covers it.
      - serious
      - Edge flag within one bin of Nyquist, and one Rs/4 move and retry
        after a failed header search.
-     - ``unit-osd_acq`` (edge flag at Rs/8), ``make test-py`` (``edge_rs8`` on the model); the Rs/4 retry on the RTL is not tested yet
+     - ``unit-osd_acq`` (edge flag at Rs/8), ``make test-py`` (``edge_rs8`` on the model), ``corner_edge_rs8``
+       (retry and lock on the RTL, known issue 18)
    * - 10
      - Owners decided three slots ahead were too late for short slots, and a
        context entering TRACK kept spare slots already decided.
@@ -93,7 +99,8 @@ test or run that covers it.
      - Lead of ``lead`` slots sized from the pairing latency, table and caps
        changed at the decision for slot 0, and eligibility checked again at
        slot start.
-     - ``unit-osd_ctx``, ``make formal`` (``osd_ctx_sched``)
+     - ``unit-osd_ctx``, ``make formal`` (``osd_ctx_sched``), ``acq_n1_p8_t21`` (lead at the bound),
+       ``smoke_n4_p2_t9`` (three-cycle slots)
    * - 11
      - After a reset the master taps were zero, a fixed point of CMA.
      - minor
@@ -112,25 +119,29 @@ test or run that covers it.
      - minor
      - Shadow writes are refused while APPLY is pending, and the table has
        its own APPLY taken at the decision for slot 0.
-     - ``unit-osd_regs`` (PSLVERR while APPLY is pending, table APPLY)
+     - ``unit-osd_regs`` (PSLVERR while APPLY is pending, table APPLY), ``resets`` (a write in the
+       ``reset_req`` cycle lands)
    * - 14
      - Port behaviour after the rise of ``rst_n`` was undefined.
      - minor
      - Reset synchronizer behind a wrapper, with the release latency and the
        start of the round counter specified.
-     - ``unit-osd_regs`` and ``reset_mid_traffic`` (access in the first cycle after release)
+     - ``unit-osd_regs``, ``reset_mid_traffic`` and ``resets`` (an access and a beat in the first cycle
+       after each reset)
    * - 15
      - Before frame lock the pilot check made false pi/2 corrections about
        every 256 symbols.
      - minor
      - The pilot rule is off until frame lock.
-     - ``unit-osd_cpr`` (pilot rule only on framed beats)
+     - ``unit-osd_cpr`` (pilot rule only on framed beats), ``corner_slip_pilot``, ``corner_edge_rs8``,
+       ``corner_long_gaps`` (no correction before frame lock)
    * - 16
      - At the place-and-route size the engine dominates and the whole block
        is far beyond what routes on the flow machines.
      - minor
      - Layout runs unit by unit, with the engine as its own run.
-     - ``make synth-unit`` (cells per unit in the implementation document)
+     - ``make synth-unit`` (cells per unit in the implementation document; ``osd_mimo`` alone is
+       1.14 million cells per lane at the default size)
 
 2 Second review
 ===============
@@ -155,7 +166,8 @@ Each entry gives the outcome on the design as it stands.
      - The header search finds each polarization's position separately, and
        a one-symbol difference is removed by the engine's row-shift command
        before the common slip.
-     - ``unit-osd_acq`` (headers one symbol apart, shift then sync); the row shift on the RTL top level is not tested yet
+     - ``unit-osd_acq`` (headers one symbol apart, shift then sync); at the top level the row shift
+       runs only on impaired cases (known issue 16)
    * - 18
      - The only SNR window that admitted a context to TRACK could close
        before its taps had converged, so four 16QAM contexts acquiring
@@ -169,8 +181,8 @@ Each entry gives the outcome on the design as it stands.
      - A one-tap tracker cannot follow a rotation that occurs after the DGD,
        because the residual crosstalk is then dispersive.
      - serious
-     - Still open.
-     - not built yet (known issue 7)
+     - Three-tap tracker (finding 26), which cancels part of it.
+     - ``unit-osd_cpr``, known issue 7
    * - 20
      - An input outage ended an LLR superframe without TLAST, so a FEC
        framing on TLAST decoded the next superframe misaligned.
@@ -348,4 +360,4 @@ list.
      - minor
      - Open. The specification must bound ``SLOT_CYCLES`` or scale the
        reset value of ``ACQ_WINDOW`` with the build.
-     - ``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9`` (known issue 22)
+     - ``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9`` (known issue 23)

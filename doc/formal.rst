@@ -67,7 +67,14 @@ The capture buffer harness makes the following simplifications.
 * Only two bits of every window and reference payload are free and the rest
   are zero. The buffer moves the payload without looking at it, so a wider
   payload adds no behaviour.
-* The read bank index stays below ``LEAD + 1``, as in ``osd_upd``.
+* The read bank index stays below ``LEAD + 1``, as in ``osd_upd``, and a
+  read never addresses the bank being filled, as ``osd_upd`` guarantees and
+  the assertion ``a_read_bank`` of ``osd_upd_cap`` checks in simulation.
+* The window RAM behind ``osd_ram_1r1w`` is a packed flop array when
+  ``FORMAL`` is defined, because the proof front end cannot reference words
+  of an unpacked memory. Its ports and read latency are those of the RAM,
+  and ``a_iso_read_win`` compares the read data of the two copies one cycle
+  after each read.
 * In tasks ``pair`` and ``pair_jump`` each reference is its window delayed
   by 3 cycles (``REF_DELAY``, below ``LEAD`` x ``SC``). In task ``pair``
   the window ``beat_idx`` of every lane steps by one per valid window. In

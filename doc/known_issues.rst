@@ -7,8 +7,10 @@ osd known issues
 
 This is the one list of failing tests, missed targets, features not yet
 built and weaknesses found by tests, probes or reasoning. Each entry gives
-the reason as far as it is known. A test on this list runs in CI and its
-failure is reported without failing the run.
+the reason as far as it is known. A test on this list runs in CI, or in
+the make target named with it, and its failure is reported without failing
+the run. The numbers are kept when an entry is resolved, so a gap in the
+numbering is a resolved entry.
 
 .. list-table:: Known issues
    :header-rows: 1
@@ -18,146 +20,164 @@ failure is reported without failing the run.
      - Issue
      - Reason or state
    * - 1
-     - Acquisition on the RTL is tested on AWGN cases only. The impaired
-       cases (carrier offset, phase noise, DGD, rotation, sampling offset,
-       the Rs/8 edge and the singularity) are not run at the top level.
-     - Case files exist (``dv/tests/gen_cases.py``), the tests are not in
-       the list yet.
+     - The impaired and corner cases run at the top level only at the
+       reduced build (two subcarriers, P = 4, 7 taps) and on ten
+       superframes, so a test scores at most six superframes in TRACK.
+       Acquisition times are not measured on these cases.
+     - Run time. The floating-point receiver takes about 70 s of one core
+       per test.
    * - 2
-     - Fixed-point penalty of 0.3 dB against the floating-point model is not
-       measured.
-     - The comparison of the two receivers on the same samples is not built.
+     - The fixed-point penalty misses 0.3 dB on ``full_mix_b``: subcarrier
+       0 by 0.44 dB mean and 0.62 dB worst, subcarrier 1 by 3.09 dB mean
+       and 6.52 dB worst (``fxp_full_mix_b``). The RTL does not reach TRACK
+       on ``rot50k_after_dgd`` and ``rot50k_before_dgd``, which the model
+       holds, and neither receiver holds ``full_mix`` subcarrier 0
+       (``fxp_rot50k_after_dgd``, ``fxp_rot50k_before_dgd``,
+       ``fxp_full_mix``, all ``make test-top``). These cases combine a DGD
+       near half a symbol with a rotation or a sampling offset.
+     - The timing loop at a DGD of T/2 (entry 6) and the crosstalk after
+       the DGD (entry 7) are the likely causes. Not analysed further.
    * - 3
-     - 16QAM BER within 0.5 dB of theory at 1e-2 is not measured on the
-       RTL.
-     - On the floating-point model the penalty is 0.47 dB, which leaves
-       almost no margin for the fixed-point loss. 16QAM now has its own LLR
-       scale with a reset value of 4.0, chosen from the demapper arithmetic
-       (``osd_demap`` LLRs, SNR and stream framing, section 4.2), so far fewer of its LLRs are
-       zero than at the former shared scale of 1.0. The effect on BER is
-       not measured.
+     - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL with the
+       default registers: at 13.9 dB the BER is 1.4e-2 on both
+       subcarriers, an implied SNR 0.5 to 0.6 dB below the channel
+       (``ber_16qam``, ``make test-top``).
+     - The floating-point model alone is 0.53 dB from theory with the
+       three-tap tracker (entry 21), so the fixed-point loss is small but
+       no margin is left.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).
      - Settle threshold and step not yet tuned together.
    * - 5
-     - On the floating-point model the tracking penalty at 50 krad/s is about
-       0.6 dB (``test_tracking_penalty_50krad``).
-     - The one-tap tracker removes only part of the engine's lag.
+     - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
+       model with the three-tap tracker at P = 8 and 11 taps
+       (``test_tracking_penalty_50krad``, ``make test-py``), against 0.61 dB
+       with one tap.
+     - The tracker removes only part of the engine's lag. The
+       off-diagonal terms of the tracker reach about 0.26 at 50 krad/s,
+       which is the engine's lag.
    * - 6
-     - At DGD of T/2 the timing loop drifts and frame lock is lost on the
-       floating-point model (``dgd_half``, ``rot50k_after_dgd``).
-     - The Gardner error summed over both polarizations vanishes at T/2 for
-       any principal-state angle, and the tap-centroid term moves too slowly
-       to hold the timing.
+     - At a DGD of T/2 the timing loop drifts. On the floating-point model
+       ``dgd_half`` stays in SYNC for four superframes and
+       ``rot50k_after_dgd`` enters TRACK at an output SNR of -6.3 dB
+       (``test_osd_cases``). On the RTL, ``corner_dgd_half`` decides no
+       whole superframe of subcarrier 0.
+     - The Gardner error averages to zero at T/2 for any principal-state
+       angle, but its pattern noise does not, and both loop paths
+       integrate that noise. On ``dgd_half`` at 0 ppm the model's
+       integrator wanders to -7 ppm while the tap centroid stays within
+       0.03 sample, so the centroid term added to the loop has nothing to
+       act on there. With the whole loop held the case enters TRACK at
+       16.5 dB.
    * - 7
-     - A polarization rotation after the DGD leaves dispersive crosstalk
-       that a one-tap tracker cannot cancel.
-     - Open. A short symbol-spaced tracker is the likely fix.
+     - A polarization rotation of 50 krad/s after a DGD of T/2 costs
+       1.82 dB on the floating-point model with the three-tap tracker and
+       the timing loop held, against 13.4 dB with one tap. Before the DGD
+       it costs 0.28 dB (``dv/model/osd_trk_study.py --hold``, outside CI).
+     - A symbol-spaced filter cannot make a half-symbol delay near the
+       band edge, so the side taps cancel only part of the crosstalk. Five
+       taps gain 0.8 dB more at 20 dB but need one more beat of lookahead
+       at every P.
    * - 8
      - The chained model of the scoreboard is compared with the LLR and
        status streams only. APB read data, PSLVERR and ``irq`` are not
        compared with it, and it has no interrupt causes.
-     - The model of ``osd_regs`` covers what the streams depend on
-       (active sets, copies, soft reset, slot table). Reads and PSLVERR are
-       checked against fixed values by ``smoke`` and
-       ``reset_mid_traffic`` only.
+     - The model of ``osd_regs`` covers what the streams depend on (active
+       sets, copies, soft reset, slot table). Reads, PSLVERR and the
+       interrupts are checked against the C header and fixed values by
+       ``unit-osd_regs`` and the top-level register tests.
    * - 9
-     - The unit reference classes of the unit testbenches were written by
-       the designer of each unit.
+     - The reference classes of the unit testbenches were written by the
+       designer of each unit.
      - They are independent of the RTL only through the unit document. The
        C++ models of every unit, ``osd_regs`` included, are independent.
-   * - 10
-     - The engine's capture buffer holds about 79 kbit of flops at the
-       default build.
-     - Each window waits about 34 cycles for its reference. A RAM behind a
-       wrapper would be smaller.
-   * - 11
-     - Resolved. The header search threshold was a constant (48 of 64).
-     - It is now the context register ``SYNC_THRESH`` with a reset value of
-       48, and ``make unit-osd_acq`` checks thresholds of 47, 48 and 64
-       against headers with 47, 48, 63 and 64 matches.
-   * - 12
-     - Resolved. The loss-of-lock interrupt was raised from the counter, so
-       none was raised once it saturated.
-     - It is now raised from the one-cycle event ``sts[c].lol``.
-       ``make unit-osd_regs`` checks it with a saturated counter, and
-       ``make unit-osd_ctx`` checks the event against its model, with the
-       counter of one context held saturated for half of the run.
-   * - 13
-     - ``corner`` and ``iso_sweep_mod`` fail. At the first superframe after
-       a context changes modulation, ``osd_cpr`` and its C++ model differ:
-       ``ft_word`` first, then the equalized symbols and references of
-       beats 0 and 1, then the LLRs. In ``corner`` (context 0 to 16QAM at
-       the superframe where its leaf turns to 16QAM) the first difference
-       is at cycle 21,023, in ``iso_sweep_mod`` it follows every modulation
-       change of a tracking context.
-     - Open. The isolation comparison itself holds in ``iso_sweep_mod``.
-       The ``osd_cpr`` document does not say which beat's ``mod16`` the
-       phase estimate of a window that straddles the change uses, so it is
-       not yet known whether the RTL or the model is at fault. The
-       isolation sweep at every position runs without the modulation
-       change (``+iso_no_mod``) until this is settled.
-   * - 14
-     - Coverage (``make coverage``) is not built.
-     -
    * - 15
-     - The default build is not synthesized and timed end to end, and
-       ``osd_tr``, ``osd_mimo``, ``osd_cpr``, ``osd_upd`` and ``osd_acq``
-       are not timed alone.
-     - Synthesis of ``osd_mimo`` at the default size reached 1.4 million
-       generic cells and did not finish on the flow machine.
+     - The default build is not synthesized end to end. ``make synth``
+       with the MIMO slice built once passed elaboration and coarse
+       synthesis and was stopped in technology mapping after 59 minutes at
+       12 GB. ``osd_tr``, ``osd_cpr``, ``osd_upd`` and ``osd_acq`` are not
+       timed alone.
+     - Other repeated modules are still built once per instance. ``osd_mimo``
+       alone meets 400 MHz at the slow corner with +287 ps
+       (``make synth-unit UNIT=osd_mimo``).
    * - 16
-     - The floating-point model keeps the free phase of the polarization
-       tracker's diagonal that the RTL no longer adapts.
-     - The model's tracking penalty (entry 5) may change once it follows.
-   * - 17
-     - ``iso_sweep_c3`` fails in its second variant, although the chosen
-       context's streams match the reference. The watchdog of muted
-       context 2 closes its open superframe with a closing beat at cycle
-       17,221, which the port carries and the ``osd_demap`` model also
-       gives. The scoreboard checks a closing beat by the stream rules and
-       returns before it takes the model's beat, so that beat stays queued
-       and every later beat of lane 2 is compared one beat late (cycle
-       33,892, port ``sof`` beat, queued closing beat). ``resets`` shows
-       the same on lane 1 after the closing beat of entry 19.
-     - A testbench fault in the scoreboard's LLR check, which must take
-       and compare the model's beat for a closing beat too. The other
-       three positions pass because no closing beat is followed by more
-       beats on a compared lane.
+     - On the impaired cases the RTL and the ``osd_ctx`` model were seen to
+       disagree on a row shift (``cmd.shift_row``) in SYNC, and
+       ``corner_pol_singular`` decides no whole superframe on either
+       subcarrier.
+     - The row shift was seen against the models before the chained model
+       was merged, and is not analysed on the merged design. The
+       singularity case is not analysed.
    * - 18
-     - The row-shift path from the header search through ``osd_ctx`` to
-       the engine, and the Rs/4 retry at the spectrum edge, are not run at
-       the top level.
-     - Each part is tested in its own unit testbench only.
+     - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
+       where subcarrier 0 at +Rs/8 misses one header search and then locks
+       with no bit errors, but the test does not read the NCO word to
+       confirm the move.
+     - The status record does not carry the NCO word.
    * - 19
-     - ``resets`` fails. A soft reset of a tracking context is copied at
-       an ``osd_tr`` boundary, while the LLR stream still sends the
-       previous superframe. When the next superframe's ``sof`` beat follows
-       its TLAST without a gap, that beat is sent, and the clear then
-       closes the new superframe with a closing beat. At the ``osd_demap``
-       output of lane 1, TLAST is in cycle 28,805, ``ctl.clear`` and the
-       next ``sof`` beat in 28,806 and the closing beat in 28,807, followed
-       by a status record with ``cut`` set and ``sf_count`` 1.
+     - ``resets`` and ``corner`` fail. A soft reset of a tracking context
+       is copied at an ``osd_tr`` boundary while the LLR stream still sends
+       the previous superframe. When the next superframe's ``sof`` beat
+       follows its TLAST without a gap, that beat is sent, and the clear
+       then closes the new superframe with a closing beat and a status
+       record with ``cut`` set.
      - The interface specification (section 11.4) clears the context when
        the superframe being sent ends, so no superframe should be opened
-       and cut. The ``osd_ctx`` rule (clear in the cycle after
-       ``llr_open`` is low) and the ``osd_demap`` closing-beat rule give
-       exactly this, and the ``osd_demap`` model agrees with the RTL, so
-       the unit documents, the models and the RTL must follow the
-       interface specification. Contexts whose superframes are separated
-       by an input gap pass.
-   * - 20
-     - ``sync_thresh`` and ``lol_irq`` fail on this branch. ``SYNC_THRESH``
-       (context offset 0x2C) is not mapped, and with ``lol_count`` held at
-       65,535 the fourth loss of lock sets no loss-of-lock cause (entries
-       11 and 12).
-     - The tests follow the register changes that are being added. The
-       first three losses of ``lol_irq`` pass. Saturation is reached by a
-       force on the ``osd_ctx`` counter output, not by 65,535 losses.
+       and cut. The unit documents of ``osd_ctx`` and ``osd_demap``, their
+       models and the RTL agree with each other, so all three must follow
+       the interface specification.
    * - 21
+     - With the three-tap tracker the floating-point model's 16QAM BER at
+       13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
+       (``test_16qam_ber_1e2_within_half_db``, expected to fail). With one
+       tap it was 0.47 dB.
+     - The side taps add adaptation noise on a channel without DGD.
+   * - 22
      - The four-at-once target is held on the default build for one
        channel realization only (``acq_four_full``). The three
-       realizations of ``acq_four`` run on four subcarriers with P = 2,
-       which gets more engine rounds per symbol than P = 8.
+       realizations of ``acq_four`` run with P = 2, which gets more engine
+       rounds per symbol than P = 8.
      - More default-build seeds were left out to keep CI time down.
+   * - 23
+     - The sweep build with four subcarriers, P = 2, 9 taps and three-cycle
+       slots never reaches TRACK with the reset register values
+       (``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9``, ``make test-top``). Every
+       attempt ends in BACKOFF about 6,000 symbols after it enters CMA.
+     - The acquisition window of 64 rounds is 6,144 symbols there, shorter
+       than the superframe that the header search needs. The specification
+       must bound ``SLOT_CYCLES`` or scale the reset value of
+       ``ACQ_WINDOW`` with the build.
+   * - 24
+     - The phase margins of the timing loop's centroid path (71, 74 and 68
+       degrees at the tracking and acquiring report rates) assume taps that
+       follow a timing change at once. With a tap response of 1,024 cycles
+       they fall to 44, 34 and 18 degrees.
+     - The tap response time is an estimate from reasoning, not a
+       measurement. The ``osd_tr`` unit document gives slower gains as the
+       alternative.
+   * - 25
+     - Three cover points of the plan are not hit: an X/Y swap found by
+       frame sync, a singularity found, and an elastic-buffer error, each
+       on context 0 at the top level (``make coverage``).
+     - The top-level cases do not swap the polarizations, the singularity
+       case stops early (entry 16), and no case over- or underflows the
+       elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr`` cover each one
+       alone.
+   * - 26
+     - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
+     - The tracker update lands about 31 beats after its symbols at P = 8,
+       which bounds the step. The register accepts smaller values.
+   * - 27
+     - ``lol_irq`` reaches a saturated ``lol_count`` by a force on the
+       ``osd_ctx`` counter output, not by 65,535 losses of lock, and the
+       isolation proof of ``osd_ctx`` leaves the new loss-of-lock event
+       unconnected.
+     - Run time of the test, and the proof harness was not extended.
+   * - 28
+     - The register-file macros behind ``osd_ram_1r1w`` are assumed to have
+       active-high write, read and mask enables, and the platform's
+       simulation models do not match their 1R1W pins, so a gate-level
+       simulation with macros needs a model of our own.
+     - The flow's library files do not state the polarity. No layout with
+       macros has been run.

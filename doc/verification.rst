@@ -153,10 +153,12 @@ below. A figure in any document names the make target that measured it.
      - Measured by
    * - fixed-point penalty per subcarrier
      - output SNR within 0.3 dB of the floating-point model
-     - not measured yet
+     - ``fxp_*`` and ``corner_long_gaps`` (``fxp_penalty.py`` on the status
+       dumps)
    * - 16QAM BER, zero linewidth
      - within 0.5 dB of AWGN theory at 1e-2
-     - ``make test-py`` (model), RTL not measured yet
+     - ``make test-py`` (model), ``ber_16qam`` (RTL, ``llr_ber.py`` on the
+       LLR dump)
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
@@ -203,14 +205,17 @@ The corner cases of the requirements and their tests are listed below.
      - Test
    * - offset at the Rs/8 edge
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
-       model)
+       model), ``corner_edge_rs8``
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``make test-py`` (``pol_singular`` on the
-       model)
+       model), ``corner_pol_singular`` (known issue)
    * - a slip on a pilot
-     - ``unit-osd_cpr``
+     - ``unit-osd_cpr``, ``corner_slip_pilot``
    * - a gap that splits a phase-search window
-     - ``unit-osd_cpr``, ``model_cpr``
+     - ``unit-osd_cpr``, ``model_cpr``, ``corner_long_gaps``
+   * - DGD of T/2 with both principal states equally excited
+     - ``unit-osd_tr`` (offset learned from centroid reports alone),
+       ``corner_dgd_half`` (known issue)
    * - modulation change, reset and two tracking at once
      - ``corner`` (known issue)
    * - a leaf that never converges, a leaf that goes dark
@@ -219,8 +224,15 @@ The corner cases of the requirements and their tests are listed below.
 6 Builds
 ========
 
-CI runs the top-level tests on the three builds below. The unit
-testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between them.
+CI runs the top-level tests of ``dv/tests/top.list`` on the three builds
+below, and the sweep builds of ``dv/tests/sweep_ci.list`` (one subcarrier,
+P = 8, 21 taps at the lead bound; three subcarriers, P = 2, 15 taps with
+the least lead; four subcarriers, P = 2, 9 taps with three-cycle slots).
+``make test-sweep`` adds the five builds of ``dv/tests/sweep.list``, which
+bring 13, 17 and 19 taps. Every sweep build runs ``smoke`` and an
+acquisition to TRACK with every unit and the chained model checked. The
+unit testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between
+them.
 
 .. list-table:: Top-level builds
    :header-rows: 1
@@ -312,20 +324,21 @@ The other new tests are listed below with their outcome.
      - 38 to 47 s
    * - ``iso_sweep_c3``
      - 4, 2, 7
-     - known issue, streams bit-identical, scoreboard fault after a
-       closing beat on a disturbed lane
+     - pass, streams bit-identical in both variants
      - 46 s
    * - ``iso_sweep_mod``
      - 4, 2, 7
-     - known issue, ``osd_cpr`` model difference at a modulation change
+     - pass, streams bit-identical across modulation changes of the
+       other contexts
      - 31 s
    * - ``corner``
      - 4, 2, 7
-     - known issue, ``osd_cpr`` model difference at a modulation change
+     - known issue 19, every stream matches the chained model, and the
+       soft reset cuts a one-beat superframe
      - 10 s
    * - ``resets``
      - 4, 2, 7
-     - known issue. The reset in an access phase and every check of
+     - known issue 19. The reset in an access phase and every check of
        context 0 pass, and the soft resets of contexts 1 and 2 open and
        cut a one-beat superframe
      - 24 s
@@ -337,10 +350,53 @@ The other new tests are listed below with their outcome.
      - 16 s
    * - ``sync_thresh``
      - 2, 4, 7
-     - known issue, ``SYNC_THRESH`` not mapped on this branch
+     - pass, a threshold above 64 blocks frame sync
      - 6 s
    * - ``lol_irq``
      - 2, 4, 7
-     - known issue, three losses raise the cause, the fourth with
-       ``lol_count`` held at 65,535 does not
+     - pass, four losses raise the cause, the fourth with ``lol_count``
+       held at 65,535 by a force (known issue 27)
      - 3 s
+
+8 Coverage
+==========
+
+Every unit and top-level build counts line and branch coverage of the RTL
+and the cover points of the plan, and every run keeps its own count file.
+``make coverage`` merges them after ``make test`` and checks the totals
+against 90% of lines and branches and every cover point hit. A cover point
+listed in ``dv/coverage/known.tsv`` is reported but does not fail the
+check, and a line left out of the totals needs a line and a reason in
+``dv/coverage/exclusions.tsv``, which is empty.
+
+The cover points are bound into ``osd_top`` by ``dv/tb/osd_cover.sv`` and
+watch context 0, which stands for every context. They are listed below.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - lock states
+     - every transition of the lock state machine, including loss of lock
+       from TRACK, entry to and exit from BACKOFF and a disable in TRACK,
+       and a clear of an active context
+   * - scheduler
+     - a served slot, an idle slot, a slot table taken at slot 0
+   * - engine commands
+     - initialise, apply-frequency
+   * - acquisition
+     - an estimate that passes, one that fails, one at the spectrum edge,
+       a header miss, a frame sync, a sync with X/Y swap, a sync with a
+       quadrant offset, a singularity check and a singularity found
+   * - lane events
+     - a closed superframe, a passing SNR window, a watchdog expiry, a slip
+       correction, an elastic-buffer error
+   * - ports
+     - a soft reset, an LLR beat with TLAST, a status beat, an APB error,
+       ``irq``
+
+The totals of the last run are 91.0% of lines and 93.5% of branches, with
+30 of 33 cover points hit (``make coverage``). The three points not hit are
+known issue 25.
+
