@@ -17,7 +17,6 @@ superframe of the step. A case marked relock must instead lose its lock
 and return to TRACK.
 """
 
-import argparse
 import sys
 
 import numpy as np
@@ -33,15 +32,7 @@ SF_BER_LIMIT = 0.05
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--case", required=True)
-    parser.add_argument("--nsc", type=int, required=True)
-    parser.add_argument("--p", type=int, required=True)
-    parser.add_argument("--ntaps", type=int, default=None)
-    parser.add_argument("--sts", required=True)
-    parser.add_argument("--llr", required=True)
-    parser.add_argument("--min-sfs", type=int, default=2)
+    parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
     args = parser.parse_args(argv)
 
     try:

@@ -15,7 +15,6 @@ case whose list entry is marked as a pair, the tracking penalty of
 context 1 against context 0 is printed too, on the RTL and on the model.
 """
 
-import argparse
 import sys
 
 import numpy as np
@@ -63,16 +62,8 @@ def pair_report(reference, other):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--case", required=True)
-    parser.add_argument("--nsc", type=int, required=True)
-    parser.add_argument("--p", type=int, required=True)
-    parser.add_argument("--ntaps", type=int, required=True)
-    parser.add_argument("--sts", required=True, help="status dump of the test")
-    parser.add_argument("--llr", help="LLR dump of the test, not used")
+    parser = osd_dumps.arguments(__doc__, ("ntaps", "sts"))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
-    parser.add_argument("--min-sfs", type=int, default=2)
     args = parser.parse_args(argv)
 
     try:

@@ -16,7 +16,6 @@ matches best. The implied SNR is the Es/N0 at which AWGN theory gives the
 measured BER, and the penalty is the channel SNR minus the implied SNR.
 """
 
-import argparse
 import sys
 
 import numpy as np
@@ -68,16 +67,8 @@ def tx_bits(frame, sf, mod16):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--case", required=True)
-    parser.add_argument("--nsc", type=int, required=True)
-    parser.add_argument("--p", type=int, required=True)
-    parser.add_argument("--ntaps", type=int, default=None)
-    parser.add_argument("--llr", required=True, help="LLR dump of the test")
-    parser.add_argument("--sts", help="status dump of the test, not used")
+    parser = osd_dumps.arguments(__doc__, ("llr",))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
-    parser.add_argument("--min-sfs", type=int, default=2)
     args = parser.parse_args(argv)
 
     try:

@@ -7,6 +7,7 @@ Every reader raises DumpError on a line it cannot parse or a file it cannot
 find, so that a check which cannot run fails.
 """
 
+import argparse
 import math
 import pathlib
 import sys
@@ -28,6 +29,20 @@ STS_FIELDS = ("cycle", "ctx", "sf_count", "state", "framed", "cut", "hdr_miss", 
 
 class DumpError(Exception):
     pass
+
+
+def arguments(doc, need):
+    """Command line that run_top.py gives every check, with the dumps in need."""
+    parser = argparse.ArgumentParser(description=doc.splitlines()[0])
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--nsc", type=int, required=True)
+    parser.add_argument("--p", type=int, required=True)
+    parser.add_argument("--ntaps", type=int, required="ntaps" in need)
+    parser.add_argument("--sts", required="sts" in need, help="status dump of the test")
+    parser.add_argument("--llr", required="llr" in need, help="LLR dump of the test")
+    parser.add_argument("--min-sfs", type=int, default=2)
+    return parser
 
 
 # ------------------------------------------------------------------------------
