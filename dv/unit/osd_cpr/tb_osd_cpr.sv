@@ -1220,6 +1220,12 @@ module tb_osd_cpr;
     set_cfg(1'b1, 2, 8, 7);
     run_beats(500);
 
+    // A second clear, then QPSK windows that reach back past it
+    cur.clear = 1'b1;
+    drive_cycle(1'b1);
+    set_cfg(1'b0, 32, 9, 9);
+    run_beats(300);
+
     // Sync in the same cycle as cma_entry, cma_entry wins
     $display("phase 6: sync and cma_entry in one cycle");
     cur.sync_valid = 1'b1;
