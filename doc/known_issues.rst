@@ -181,3 +181,11 @@ numbering is a resolved entry.
        simulation with macros needs a model of our own.
      - The flow's library files do not state the polarity. No layout with
        macros has been run.
+   * - 29
+     - CI takes about 77 minutes on six cores, against the aim of half an
+       hour on eight, and its time on two cores is not measured, so a
+       landing from a two-core machine may not fit the CI time limit.
+     - Compilation of the top-level builds is most of the time. The
+       slow-path files of those builds are now compiled unoptimized, which
+       halved the reduced build, but no whole run has been timed since.
+

@@ -123,9 +123,10 @@ whole continuation line, and always on its first match there.
 
 A row is run by ``scripts/mutants_run.sh ID`` from the repository root. The
 copy is placed in ``build/mut/ID/rtl`` (or under ``MUT_BUILD``), and the test
-is built with the Verilator options of the Makefile except that the C++ is
-compiled at ``-O0`` with one job, because the build dominates the cost of a
-row (section 6.2). The test runs with the Makefile's plusargs
+is built with exactly the Verilator and C++ options of the Makefile's unit
+tests (C++ at ``-O0``), with one job. The build dominates the cost of a row,
+and with the same options every file that the fault leaves unchanged comes
+from the compiler cache (section 6.2). The test runs with the Makefile's plusargs
 (``+verilator+rand+reset+2 +verilator+seed+1``) under a wall-clock limit of
 600 s.
 
@@ -183,13 +184,22 @@ catch the row.
 6.1 Outcomes
 ^^^^^^^^^^^^
 
-Every row was run with ``make mutants-all`` after the table was committed,
-and every unchanged baseline passed. Four rows survived that run. Row M07
-was then killed by a new case of ``unit-osd_cpr`` (a reset in mid-traffic
-with a control set away from the reset values), and rows M01, M10 and M13
-were proved equivalent by the proof files named in the table. The times are
-the build and run wall-clock seconds of each row on a shared, loaded
-machine, or the proof time for an equivalent row.
+The table was first run in full after it was committed. Four rows survived
+that run. Row M07 was then killed by a new case of ``unit-osd_cpr`` (a
+reset in mid-traffic with a control set away from the reset values), and
+rows M01, M10 and M13 were proved equivalent by the proof files named in
+the table.
+
+The outcomes below are those of the latest ``make mutants``, after the
+MIMO slice, the three-tap tracker and the register changes. Row M06 left
+the table because its line moved into the MIMO slice, and a draw for
+``osd_mimo`` appended row M31. Row M30 names its line again after five
+register lines were added above it. Row M11 survived the three-tap tracker
+change and was killed by a new case of ``unit-osd_cpr`` (a second clear
+followed by QPSK windows of 32 symbols that reach back past it), whose
+outcome is the one listed. The times are the build and run wall-clock
+seconds of each row on a loaded machine with the compiler cache warm, or
+the proof time for an equivalent row.
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
@@ -210,71 +220,63 @@ machine, or the proof time for an equivalent row.
      - equivalent
      - ``dv/mutants/equiv/M01.eqy``
      - -
-     - 143
+     - 142
    * - M02
      - ``osd_tr``
      - data
      - ``bit_invert``
      - killed
      - ``unit-osd_tr``, ERROR cycle 1: sf_boundary got 1 expected 0
-     - 93
+     - 86
      - 0
    * - M03
      - ``osd_tr``
      - data
      - ``drop_reset``
      - killed
-     - ``unit-osd_tr``, ERROR cycle 876: x[3].re got 142 expected 48
-     - 62
-     - 1
+     - ``unit-osd_tr``, ERROR cycle 1011: x[3].re got -112 expected -111
+     - 90
+     - 0
    * - M04
      - ``osd_tr``
      - control
      - ``cond_invert``
      - killed
-     - ``unit-osd_tr``, ERROR cycle 20: x[7].re got -82 expected -197
-     - 74
+     - ``unit-osd_tr``, ERROR cycle 20: x[7].re got -76 expected 129
+     - 89
      - 0
    * - M05
      - ``osd_tr``
      - data
      - ``arith_swap``
      - killed
-     - ``unit-osd_tr``, ERROR cycle 18: y[0].re got 106 expected 108
-     - 80
+     - ``unit-osd_tr``, ERROR cycle 17: y[0].re got 106 expected 108
+     - 93
      - 0
-   * - M06
-     - ``osd_mimo``
-     - data
-     - ``const_plus1``
-     - killed
-     - ``unit-osd_mimo``, [tb_osd_mimo.u_default.fail] 150 mismatch: eq symbol 0: x -2048,-2048 ...
-     - 155
-     - 33
    * - M07
      - ``osd_cpr``
      - control
      - ``drop_reset``
      - killed
-     - ``unit-osd_cpr``, [13321] ERROR ft_word -30242816, expected 0
-     - 111
-     - 19
+     - ``unit-osd_cpr``, [12003] ERROR ft_word 13006848, expected 0
+     - 96
+     - 17
    * - M08
      - ``osd_cpr``
      - control
      - ``bit_invert``
      - killed
      - ``unit-osd_cpr``, [30] ERROR beat 0 slip 1, expected 0
-     - 155
+     - 91
      - 0
    * - M09
      - ``osd_cpr``
      - data
      - ``const_plus1``
      - killed
-     - ``unit-osd_cpr``, [55] ERROR ft_word 122336, expected 122512
-     - 117
-     - 0
+     - ``unit-osd_cpr``, [34] ERROR tap -1 [0][0] (47,-152), expected (-35,-153)
+     - 93
+     - 1
    * - M10
      - ``osd_cpr``
      - control
@@ -282,23 +284,23 @@ machine, or the proof time for an equivalent row.
      - equivalent
      - ``dv/mutants/equiv/M10.sby``
      - -
-     - 299
+     - 249
    * - M11
      - ``osd_cpr``
      - data
      - ``drop_reset``
      - killed
-     - ``unit-osd_cpr``, [5543] ERROR ft_word 14508, expected 8384
-     - 115
-     - 7
+     - ``unit-osd_cpr``, [11215] ERROR ft_word 532, expected 2156
+     - 134
+     - 13
    * - M12
      - ``osd_demap``
      - control
      - ``logic_swap``
      - killed
-     - ``unit-osd_demap``, status mismatch cycle 33381: dut 1 79231813014261972661600256001
-     - 63
-     - 23
+     - ``unit-osd_demap``, status mismatch cycle 33474: dut 1 79231808218111324737982169089
+     - 32
+     - 22
    * - M13
      - ``osd_demap``
      - data
@@ -306,143 +308,152 @@ machine, or the proof time for an equivalent row.
      - equivalent
      - ``dv/mutants/equiv/M13.eqy``
      - -
-     - 477
+     - 407
    * - M14
      - ``osd_demap``
      - control
      - ``const_plus1``
      - killed
-     - ``unit-osd_demap``, status mismatch cycle 1114: dut 1 79231812940449660393340272642
-     - 70
-     - 35
+     - ``unit-osd_demap``, status mismatch cycle 1111: dut 1 79231813069578838980741038082
+     - 27
+     - 22
    * - M15
      - ``osd_demap``
      - data
      - ``drop_reset``
      - killed
-     - ``unit-osd_demap``, end mismatch cycle 32: dut 1 miss 1 low 0 snr 9451, model 1 miss 1 ...
-     - 84
-     - 34
+     - ``unit-osd_demap``, end mismatch cycle 32: dut 1 miss 1 low 0 snr 9451, model 1 miss 1 low 0 snr 4286
+     - 29
+     - 21
    * - M16
      - ``osd_upd``
      - control
      - ``cond_invert``
      - killed
-     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][0][2]: got 0 expected 4194304
-     - 98
-     - 95
+     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][0][2]: got 0 expected 4194304 (line moved to 463)
+     - 27
+     - 59
    * - M17
      - ``osd_upd``
      - control
      - ``drop_reset``
      - killed
-     - ``unit-osd_upd``, [35] %Error: osd_upd.sv:669: Assertion failed in ...
-     - 104
-     - 1
+     - ``unit-osd_upd``, [35] %Error: osd_upd.sv:670: Assertion failed in tb_osd_upd.u_dut.g_sva[1].a_swap_after_l...
+     - 30
+     - 0
    * - M18
      - ``osd_upd``
      - data
      - ``const_plus1``
      - killed
-     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][3][2]: got 4190208 expected 4194304
-     - 102
-     - 74
+     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][3][2]: got 4190208 expected 4194304 (line moved to 209)
+     - 30
+     - 56
    * - M19
      - ``osd_upd``
      - data
      - ``arith_swap``
      - killed
-     - ``unit-osd_upd``, MISMATCH cycle 545 rpt[1]: got ...
-     - 95
-     - 78
+     - ``unit-osd_upd``, MISMATCH cycle 545 rpt[1]: got 00800000000000000000000000000800000040024a01c expected 008...
+     - 29
+     - 58
    * - M20
      - ``osd_upd``
      - data
      - ``const_plus1``
      - killed
-     - ``unit-osd_upd``, MISMATCH cycle 89 rpt[1]: got ...
-     - 85
-     - 95
+     - ``unit-osd_upd``, MISMATCH cycle 89 rpt[1]: got 7fff800000000000027fffdffff80004000040087381c expected 0000...
+     - 47
+     - 61
    * - M21
      - ``osd_acq``
      - control
      - ``cmp_change``
      - killed
-     - ``unit-osd_acq``, ERROR: cycle 9699: estimator response 178393088, expected 68719476736
-     - 125
-     - 33
+     - ``unit-osd_acq``, ERROR: cycle 10888: estimator response 146841600, expected 68719476736
+     - 76
+     - 43
    * - M22
      - ``osd_acq``
      - control
      - ``bit_invert``
      - killed
-     - ``unit-osd_acq``, ERROR: cycle 6645: estimator response 68747735040, expected ...
-     - 107
-     - 24
+     - ``unit-osd_acq``, ERROR: cycle 7489: estimator response 72978145280, expected 77309411328
+     - 80
+     - 42
    * - M23
      - ``osd_acq``
      - control
      - ``cmp_change``
      - killed
-     - ``unit-osd_acq``, ERROR: cycle 8040: estimator response 85630910464, expected ...
-     - 91
-     - 41
+     - ``unit-osd_acq``, ERROR: cycle 9235: estimator response 85630910464, expected 85630902272
+     - 82
+     - 43
    * - M24
      - ``osd_acq``
      - data
      - ``arith_swap``
      - killed
-     - ``unit-osd_acq``, ERROR: cycle 6296: estimator response 68719476736, expected ...
-     - 127
-     - 57
+     - ``unit-osd_acq``, ERROR: cycle 7489: estimator response 68719476736, expected 77309411328
+     - 84
+     - 39
    * - M25
      - ``osd_acq``
      - data
      - ``const_plus1``
      - killed
-     - ``unit-osd_acq``, ERROR: cycle 5513 ctx 1: sing 1/0, expected 1/1
-     - 218
-     - 46
+     - ``unit-osd_acq``, ERROR: cycle 6761 ctx 1: sing 1/0, expected 1/1
+     - 83
+     - 38
    * - M26
      - ``osd_ctx``
      - control
      - ``cond_invert``
      - killed
-     - ``unit-osd_ctx``, fsm mismatch ctx 1 t=145: dut ctl 121 cmd.apply 0 foe_req 0 sing 0 ...
-     - 95
-     - 74
+     - ``unit-osd_ctx``, fsm mismatch ctx 1 t=145: dut ctl 121 cmd.apply 0 foe_req 0 sing 0 cnt 65536 (line moved ...
+     - 16
+     - 29
    * - M27
      - ``osd_ctx``
      - data
      - ``cmp_change``
      - killed
-     - ``unit-osd_ctx``, sched mismatch nsc=2 t=0: dut 1056 take 0 tick 1, model 1024 take 0 ...
-     - 98
+     - ``unit-osd_ctx``, sched mismatch nsc=2 t=0: dut 1056 take 0 tick 1, model 1024 take 0 tick 1
+     - 16
      - 0
    * - M28
      - ``osd_ctx``
      - control
      - ``const_plus1``
      - killed
-     - ``unit-osd_ctx``, [95] %Error: osd_ctx_sched.sv:296: Assertion failed in ...
-     - 68
+     - ``unit-osd_ctx``, [95] %Error: osd_ctx_sched.sv:296: Assertion failed in tb_osd_ctx.u_sched_d.u_dut.a_point...
+     - 32
      - 0
    * - M29
      - ``osd_regs``
      - data
      - ``const_plus1``
      - killed
-     - ``unit-osd_regs``, 646 mismatch: read 0x150 data 0x00010000 expected 0x00000000
-     - 65
+     - ``unit-osd_regs``, 666 mismatch: read 0x150 data 0x00010000 expected 0x00000000 (line moved to 320)
+     - 24
      - 1
    * - M30
      - ``osd_regs``
      - control
      - ``const_plus1``
      - killed
-     - ``unit-osd_regs``, 5446 mismatch: write 0x154 pslverr 0 expected 1
-     - 52
+     - ``unit-osd_regs``, 5786 mismatch: write 0x154 pslverr 0 expected 1
+     - 24
      - 0
+   * - M31
+     - ``osd_mimo``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_mimo``, [tb_osd_mimo.u_default.fail] 120 mismatch: eq symbol 0: x 0,0 y -1013,4240486967 expecte...
+     - 69
+     - 35
+
 
 6.2 Cost per row
 ^^^^^^^^^^^^^^^^
@@ -472,10 +483,14 @@ below one second.
      - 25 to 28
      - 54 to 63
 
-At ``-O0`` a row of ``osd_mimo`` costs about two minutes and a row of
-``osd_regs`` about one minute on an idle machine. Under load the
-``osd_mimo`` build of row M06 took 654 s. Killed rows end early, so the
-run time of a surviving row of ``osd_mimo`` is the largest.
+At ``-O0`` a row of ``osd_mimo`` cost about two minutes and a row of
+``osd_regs`` about one minute on an idle machine when every row compiled
+from scratch. The unit tests now build with the same options, so the
+baseline of each unit comes from the compiler cache that ``make test``
+fills, and a row recompiles only the files that its fault changes. A row
+of ``osd_regs`` then built in 24 s and a row of ``osd_mimo`` in 69 s on a
+loaded machine (``make mutants``), and the whole table with its proofs
+took 705 s on six cores.
 
 7 Waivers
 ---------
