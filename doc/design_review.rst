@@ -325,10 +325,11 @@ list.
      - CI took about an hour on eight cores, so it would not land within
        its time limit on a two-core machine.
      - serious
-     - Unit tests and mutants share one set of flags with unoptimized C++,
-       so mutant builds come mostly from a compiler cache. The top-level
-       tests of the sweep run on small builds.
-     - ``make ci`` on two cores (README, section 4)
+     - Partly fixed. Unit tests and mutants share one set of flags with
+       unoptimized C++, so mutant builds come mostly from a compiler cache,
+       and the slow-path files of the top-level builds are compiled
+       unoptimized.
+     - ``make ci`` timings in the README, section 4.2 (known issue 29)
    * - 33
      - After a closing beat the scoreboard took no model beat, so every
        later beat of that lane was compared one beat late.
