@@ -115,7 +115,6 @@ test-sweep:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/sweep --jobs $(JOBS) \
 	  --list dv/tests/sweep_ci.list --list dv/tests/sweep.list
 
-
 test: test-unit test-py test-top
 
 # -----------------------------------------------------------------------------
