@@ -62,6 +62,9 @@ def build(out, params, jobs):
         generics = [f"-GNSC={nsc}", f"-GP={p}", f"-GNTAPS={ntaps}",
                     f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}"]
     exe = mdir / f"V{top}"
+    # The slow-path files hold the constructors and the coverage tables,
+    # which run once, so they are compiled without optimization. They were
+    # most of the build time at -O1.
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
            "--coverage-line", "--coverage-user",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
@@ -69,9 +72,6 @@ def build(out, params, jobs):
            "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
            "--top-module", top, *generics, "-Mdir", str(mdir),
            "-o", f"V{top}", "--build-jobs", str(jobs)]
-    # The slow-path files hold the constructors and the coverage tables,
-    # which run once, so they are compiled without optimization. They were
-    # most of the build time at -O1.
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as log:
         ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
