@@ -18,12 +18,13 @@ the run.
 """
 
 import argparse
-import concurrent.futures
+import collections
 import copy
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -159,32 +160,34 @@ def main():
     if unknown or not tests:
         print(f"top: no test named {' '.join(unknown)}" if unknown else "top: no test selected")
         return 1
-    # Builds of two compile jobs each, as many at a time as the jobs allow
-    # and at least two, the largest first, so the long default build starts
-    # at once and the small ones fill in beside it. A build spends most of
-    # its time in a few large files, so more builds beat more jobs per build.
+    # One pool of job tokens for builds and tests. A build takes two
+    # compile jobs where four or more are given, else one, and the largest
+    # starts first, so the long default build holds one token from the
+    # start. The tests of a build start as soon as it is done, so the
+    # small builds' tests fill the tokens beside the long build.
     def size(params):
         return 0 if isinstance(params[0], str) else params[0] * params[1] * params[2]
 
     builds = sorted({params for _, params, _, _ in tests}, key=size, reverse=True)
-    workers = max(2, opts.jobs // 2)
-    share = max(1, opts.jobs // workers)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        exes = dict(zip(builds, pool.map(lambda params: build(out, params, share), builds)))
+    share = 2 if opts.jobs >= 4 else 1
+    exes = {}
+    results = []
+    case_locks = collections.defaultdict(threading.Lock)
+    ready = threading.Condition()
+    free = [opts.jobs]
+    queue = [("build", params) for params in builds]
+    running = [0]
 
-    # Case files first, then every test in parallel
-    case_dirs = {}
-    for name, params, _, plusargs in tests:
+    def case_dir(test):
+        name, params, _, plusargs = test
         case = [a.split("=", 1)[1] for a in plusargs if re.match(r"\+case\d?=", a)]
+        if not case:
+            return None
         # +case_superframes=<n> asks for longer case files than the usual 10
         length = [int(a.split("=", 1)[1]) for a in plusargs if a.startswith("+case_superframes=")]
-        if case and exes[params] is not None:
-            case_dirs[name] = cases(out, params, case, length[0] if length else 10)
-
-    def one(test):
-        start = time.monotonic()
-        name, expect, result = one_test(test)
-        return (name, expect, result, time.monotonic() - start)
+        superframes = length[0] if length else 10
+        with case_locks[(params[0], params[1], superframes)]:
+            return cases(out, params, case, superframes)
 
     def one_test(test):
         name, params, expect, plusargs = test
@@ -192,8 +195,9 @@ def main():
         if exe is None:
             return (name, expect, "FAIL (build)")
         args = list(plusargs)
-        if name in case_dirs:
-            args.append(f"+case_dir={case_dirs[name]}")
+        folder = case_dir(test)
+        if folder is not None:
+            args.append(f"+case_dir={folder}")
         log = out / f"{name}.log"
         if "+test=isolation" in args:
             # one reference run, then every disturbed variant against it
@@ -211,8 +215,50 @@ def main():
             ok = post_check(exe, params, args, log) and ok
         return (name, expect, "PASS" if ok else "FAIL")
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(one, tests))
+    def work(task, cost):
+        start = time.monotonic()
+        try:
+            if task[0] == "build":
+                params = task[1]
+                exes[params] = build(out, params, cost)
+                seconds = time.monotonic() - start
+                label = ",".join(str(v) for v in params) if not isinstance(params[0], str) else "@".join(map(str, params))
+                print(f"build {label:18s} {'done' if exes[params] else 'FAILED'}  {seconds:.0f} s", flush=True)
+                follow = [("test", t) for t in tests if t[1] == params]
+            else:
+                name, expect, result = one_test(task[1])
+                results.append((name, expect, result, time.monotonic() - start))
+                follow = []
+        except Exception as error:  # a crash of the runner is a failure, never a skip
+            print(f"top: {task[0]} failed in the runner: {error!r}", flush=True)
+            if task[0] == "build":
+                exes[task[1]] = None
+                follow = [("test", t) for t in tests if t[1] == task[1]]
+            else:
+                results.append((task[1][0], task[1][2], "FAIL (runner)", time.monotonic() - start))
+                follow = []
+        with ready:
+            free[0] += cost
+            running[0] -= 1
+            # builds stay ahead of tests, and the tests of larger builds,
+            # which run longest, ahead of the rest
+            queue.extend(follow)
+            queue.sort(key=lambda t: (t[0] != "build", -size(t[1][1]) if t[0] == "test" else 0))
+            ready.notify_all()
+
+    with ready:
+        while queue or running[0]:
+            cost = share if queue and queue[0][0] == "build" else 1
+            if queue and free[0] >= cost:
+                task = queue.pop(0)
+                free[0] -= cost
+                running[0] += 1
+                threading.Thread(target=work, args=(task, cost), daemon=True).start()
+            else:
+                ready.wait()
+
+    order = {t[0]: i for i, t in enumerate(tests)}
+    results.sort(key=lambda r: order[r[0]])
     passed = failed = known = 0
     for name, expect, result, seconds in results:
         note = ""
