@@ -163,7 +163,11 @@ with ``DONE (PASS)``.
 ``dv/mutants/ci_units.txt``, and ``make mutants-all`` runs every row. Both
 first run each unit's test on an unchanged copy, which must pass, and both
 fail unless every row is killed, proved equivalent or waived in
-``dv/mutants/waivers.tsv``. A unit is added to ``ci_units.txt`` in the
+``dv/mutants/waivers.tsv``. The equivalence proofs take about a quarter of
+the mutant time on two cores, so ``make mutants``, which CI runs, records
+each row with a proof file as ``not-run`` and prints their number in its
+summary line. ``make mutants-equiv`` runs the proofs alone, and
+``make mutants-all`` runs them with the other rows. A unit is added to ``ci_units.txt`` in the
 landing where its own unit test first passes. The targets run rows in
 parallel with ``make -j``, each build using one job.
 

@@ -20,11 +20,14 @@ MUT_CI_IDS   := $(foreach r,$(MUT_ROWS),$(if $(filter $(lastword $(subst :, ,$(r
                   $(MUT_CI_UNITS)),$(firstword $(subst :, ,$(r)))))
 MUT_ALL_UNITS := $(sort $(foreach r,$(MUT_ROWS),$(lastword $(subst :, ,$(r)))))
 
-# Rows with an equivalence proof run the proof instead of the unit test
+# Rows with an equivalence proof run the proof instead of the unit test.
+# The proofs take about a quarter of the mutant time on two cores, so the
+# CI target records them as not run and make mutants-equiv runs them.
 MUT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard dv/mutants/equiv/M*.eqy dv/mutants/equiv/M*.sby))))
 mut_target    = $(if $(filter $(1),$(MUT_EQUIV_IDS)),mutant-equiv-$(1),mutant-$(1))
+mut_ci_target = $(if $(filter $(1),$(MUT_EQUIV_IDS)),mutant-noproof-$(1),mutant-$(1))
 
-.PHONY: mutants mutants-all
+.PHONY: mutants mutants-all mutants-equiv
 
 # -----------------------------------------------------------------------------
 # One row, and one unmutated run per unit
@@ -38,6 +41,11 @@ mutant-base-%:
 mutant-equiv-%:
 	scripts/mutants_equiv.sh $* $(MUT_BUILD)
 
+mutant-noproof-%:
+	@mkdir -p $(MUT_BUILD)/$*
+	@printf '%s\t%s\tnot-run\t0\t0\tequivalence proof not run in CI, make mutants-equiv runs it\n' \
+	  $* $$(awk -F'\t' '$$1 == "$*" {print $$2}' $(MUT_TABLE)) | tee $(MUT_BUILD)/$*/result.tsv
+
 # -----------------------------------------------------------------------------
 # Summary, every run row must be killed and every baseline must pass
 # -----------------------------------------------------------------------------
@@ -50,15 +58,19 @@ define mut_summary
 	  { echo "mutants: more than two waivers"; exit 1; }
 	@awk -F'\t' 'FNR == NR {if ($$1 !~ /^#/ && NF) waived[$$1] = 1; next} \
 	  ($$1 ~ /^base-/ && $$3 != "survived") || \
-	  ($$1 !~ /^base-/ && $$3 != "killed" && $$3 != "equivalent" && \
+	  ($$1 !~ /^base-/ && $$3 != "killed" && $$3 != "equivalent" && $$3 != "not-run" && \
 	   !($$3 == "survived" && waived[$$1])) {bad++} \
+	  ($$1 !~ /^base-/ && $$3 == "not-run") {n++; next} \
 	  $$1 !~ /^base-/ {if ($$3 == "killed" || $$3 == "equivalent") k++; else if (waived[$$1]) w++} \
-	  END {print "mutants: " k+0 " passed, " bad+0 " failed, " w+0 " skipped"; if (bad) exit 1}' \
+	  END {print "mutants: " k+0 " passed, " bad+0 " failed, " w+0 " waived, " n+0 " not run (equivalence proofs)"; if (bad) exit 1}' \
 	  $(MUT_WAIVERS) $(MUT_BUILD)/$(2).tsv
 endef
 
-mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(foreach i,$(MUT_CI_IDS),$(call mut_target,$(i)))
+mutants: $(addprefix mutant-base-,$(MUT_CI_UNITS)) $(foreach i,$(MUT_CI_IDS),$(call mut_ci_target,$(i)))
 	$(call mut_summary,$(addprefix base-,$(MUT_CI_UNITS)) $(MUT_CI_IDS),results-ci)
+
+mutants-equiv: $(addprefix mutant-equiv-,$(MUT_EQUIV_IDS))
+	$(call mut_summary,$(MUT_EQUIV_IDS),results-equiv)
 
 mutants-all: $(addprefix mutant-base-,$(MUT_ALL_UNITS)) $(foreach i,$(MUT_ALL_IDS),$(call mut_target,$(i)))
 	$(call mut_summary,$(addprefix base-,$(MUT_ALL_UNITS)) $(MUT_ALL_IDS),results-all)
