@@ -12,10 +12,12 @@ exactly two samples per symbol with even samples on symbol centres. A
 Gardner detector on the output beats drives a proportional-integral timing
 loop. The energy centroid of the context's taps, reported by the engine
 after each served slot, is a second error input of the same loop with its
-own proportional and integral gains. It keeps the equalizer taps centred,
-and because it reaches the integrator the loop also learns the
-sampling-clock offset when the Gardner error vanishes (a DGD of half a
-symbol with both principal states equally excited). The unit also keeps
+own proportional and integral gains, which keeps the equalizer taps
+centred. At a DGD of half a symbol the summed Gardner error has no slope,
+and the centroid does not take its place: the taps follow a timing change
+too slowly, and the right taps have their centroid off zero, so the
+integral path learns a false clock offset (see the known-issues list). The
+unit also keeps
 the superframe beat counter, carries out the symbol slip at frame lock, and
 watches the input for missing beats.
 
