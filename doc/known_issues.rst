@@ -188,4 +188,20 @@ numbering is a resolved entry.
      - Compilation of the top-level builds is most of the time. The
        slow-path files of those builds are now compiled unoptimized, which
        halved the reduced build, but no whole run has been timed since.
-
+   * - 30
+     - The requirement of a residual DGD of half a symbol at 100 ppm is
+       missed. Its tests put both principal states at 0, 22.5 and 45
+       degrees, the offset at +100 and -100 ppm, and QPSK at 14 dB and
+       16QAM at 18 dB on one subcarrier each. Each must reach TRACK within
+       32,768 symbols alone and then hold frame lock for eight
+       superframes. None of the twelve cases passes on the floating-point
+       model (``test_osd_dgd_matrix.py``, outside CI, and
+       ``test_dgd_half_holds`` of ``make test-py``). On the RTL one of the
+       six lone acquisitions meets the target, and no subcarrier holds
+       eight superframes (``dgd_half_psp0``, ``dgd_half_psp22``,
+       ``dgd_half_psp45`` and ``acq_dgd_*``, ``make test-top``).
+     - The timing loop at a DGD of T/2 (entry 6). The QPSK cases that reach
+       TRACK lose lock or lock late, and most 16QAM cases do not leave FOE
+       or SYNC. The top-level tests also stop on a mismatch of the chained
+       model, whose ``osd_ctx`` does not turn the header search's row
+       shift into ``cmd.shift_row`` as its unit document asks (entry 16).
