@@ -201,7 +201,13 @@ numbering is a resolved entry.
        eight superframes (``dgd_half_psp0``, ``dgd_half_psp22``,
        ``dgd_half_psp45`` and ``acq_dgd_*``, ``make test-top``).
      - The timing loop at a DGD of T/2 (entry 6). The QPSK cases that reach
-       TRACK lose lock or lock late, and most 16QAM cases do not leave FOE
-       or SYNC. The top-level tests also stop on a mismatch of the chained
-       model, whose ``osd_ctx`` does not turn the header search's row
-       shift into ``cmd.shift_row`` as its unit document asks (entry 16).
+       TRACK lock late or lose lock through pilot slips and header misses.
+       No 16QAM case reaches TRACK on the model, where every attempt ends
+       in BACKOFF because the frequency estimate is rejected in FOE or the
+       header search finds no header in SYNC.
+       No change of the timing loop that meets the targets has been
+       specified. The top-level tests also stop early on a mismatch of
+       the chained model, whose ``osd_ctx`` does not turn the header
+       search's row shift into ``cmd.shift_row`` as its unit document asks
+       (entry 16). The RTL figures above were taken with the chained model
+       off and that field left out of the probe comparison.
