@@ -2,8 +2,8 @@
 # test_osd_dgd_matrix.py : DGD of T/2 matrix on the floating-point receiver
 # ==============================================================================
 """Principal states at 0, 22.5 and 45 degrees, +100 and -100 ppm, QPSK and
-16QAM, each alone on one subcarrier (P = 8). Outside CI, about 80 s of one
-core per case:
+16QAM, each alone on one subcarrier (P = 8). Outside CI, about a minute of
+one core per case:
 
     cd dv/model && python3 -m pytest -q -s -p no:cacheprovider test_osd_dgd_matrix.py
 """
