@@ -58,18 +58,33 @@ numbering is a resolved entry.
        off-diagonal terms of the tracker reach about 0.26 at 50 krad/s,
        which is the engine's lag.
    * - 6
-     - At a DGD of T/2 the timing loop drifts. On the floating-point model
-       ``dgd_half`` stays in SYNC for four superframes and
+     - At a DGD of T/2 the timing loop drifts, and two attempts at a fix
+       have not met the requirement (entry 30 gives its tests). On the
+       floating-point model ``dgd_half`` subcarrier 0 reaches TRACK at
+       19,384 symbols in a twelve-superframe run and then collapses, and
        ``rot50k_after_dgd`` enters TRACK at an output SNR of -6.3 dB
        (``test_osd_cases``). On the RTL, ``corner_dgd_half`` decides no
-       whole superframe of subcarrier 0.
-     - The Gardner error averages to zero at T/2 for any principal-state
-       angle, but its pattern noise does not, and both loop paths
-       integrate that noise. On ``dgd_half`` at 0 ppm the model's
-       integrator wanders to -7 ppm while the tap centroid stays within
-       0.03 sample, so the centroid term added to the loop has nothing to
-       act on there. With the whole loop held the case enters TRACK at
-       16.5 dB.
+       whole superframe of subcarrier 0. The best figure was reached by a
+       study model outside the product, described in the next column:
+       ``dgd_half`` subcarrier 0 held at 15.9 to 16.4 dB with no slip.
+     - Both principal states always carry equal power, so the summed
+       Gardner error has no slope at T/2 for any principal-state angle and
+       the loop integrates its pattern noise. The first attempt made the
+       tap centroid an input of both loop paths. It does not help: in a
+       study on the floating-point model the centroid moved about 0.02 tap
+       in 5,000 cycles after a half-sample timing step in TRACK, and the
+       right taps at this DGD hold their centroid 0.03 to 0.11 tap off
+       zero, so the integral path learned -17 ppm by SYNC at a true 0 ppm.
+       The second attempt weighted the Gardner error down or off from SYNC
+       on; every variant still collapsed on ``dgd_half`` subcarrier 0.
+       With the integrator set to the true offset and the loop frozen the
+       case holds 16.0 to 16.9 dB, so the learned frequency is the cause.
+       A 2x2 detector, the imaginary part of the determinant of the
+       alternating-sign sample covariance, keeps a slope at T/2 for every
+       angle and reached the best figure above, but 16QAM at 0 and 22.5
+       degrees still failed, its two normalizations failed on different
+       cases, it has a false lock one sample off, and it needs about 256
+       real multipliers per lane at P = 8. It is not specified.
    * - 7
      - A polarization rotation of 50 krad/s after a DGD of T/2 costs
        1.82 dB on the floating-point model with the three-tap tracker and
@@ -152,10 +167,14 @@ numbering is a resolved entry.
      - The phase margins of the timing loop's centroid path (71, 74 and 68
        degrees at the tracking and acquiring report rates) assume taps that
        follow a timing change at once. With a tap response of 1,024 cycles
-       they fall to 44, 34 and 18 degrees.
-     - The tap response time is an estimate from reasoning, not a
-       measurement. The ``osd_tr`` unit document gives slower gains as the
-       alternative.
+       they fall to 44, 34 and 18 degrees, and the taps respond far more
+       slowly than that.
+     - A half-sample timing step on ``awgn_qpsk`` moved the centroid less
+       than 0.01 tap in 1,000 cycles in CMA and about 0.02 tap in 5,000
+       cycles in TRACK on the floating-point model (a study outside CI).
+       The margins at the measured response were not computed. A response
+       this slow is also why the centroid cannot teach the loop a clock
+       offset (entry 6).
    * - 25
      - Three cover points of the plan are not hit: an X/Y swap found by
        frame sync, a singularity found, and an elastic-buffer error, each
