@@ -559,8 +559,14 @@ once with a closing beat.
 
 A soft reset or a disable applied at a boundary clears the context when the
 superframe being sent on its LLR stream ends, or at once when none is being
-sent. A clear (``ctl.clear``) resets every state of that context in every
-unit, lane and shared, drops its beats in flight and its entries in shared
+sent. From the request to the clear no superframe is opened. A superframe
+whose first beat reaches ``osd_demap`` in that time is not sent, and the
+clear drops it before its end, so it has no status record. A superframe
+being sent at the request ends as it would without the request, and a
+clear never ends a superframe early.
+
+A clear (``ctl.clear``) resets every state of that context in every unit,
+lane and shared, drops its beats in flight and its entries in shared
 pipelines and queues, and touches no other context. After a soft reset an
 enabled context restarts in CMA. After a disable it is OFF.
 

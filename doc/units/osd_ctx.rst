@@ -17,9 +17,11 @@ In this document a cycle is one period of ``clk``, and a signal "in cycle t"
 is the value it holds between the rising edges that start and end cycle
 ``t``. Every output is driven from a register except ``sched``, which is
 decoded from registers in the cycle it is valid, ``ctl[c].mode``, which is
-decoded from the state register and ``ctx_cfg[c]``, and ``lol[c]``, which is
-decoded from the state register and the inputs of the cycle. ``NSC``,
-``SC`` and ``LEAD`` stand for ``CFG.nsc``, ``CFG.slot_cycles`` and ``CFG.lead``.
+decoded from the state register and ``ctx_cfg[c]``, ``ctl[c].clear_pending``,
+which is decoded from registers, ``reset_req[c]`` and ``ctx_cfg[c].enable``,
+and ``lol[c]``, which is decoded from the state register and the inputs of
+the cycle. ``NSC``, ``SC`` and ``LEAD`` stand for ``CFG.nsc``,
+``CFG.slot_cycles`` and ``CFG.lead``.
 
 2 Ports
 =======
@@ -69,8 +71,8 @@ The ports are listed below. Context-indexed ports have one entry per context.
      - singularity check result
    * - ``ctl[c]``
      - out
-     - state, engine mode and the pulses ``clear``, ``cma_entry``,
-       ``snr_win_start``
+     - state, engine mode, the level ``clear_pending`` and the pulses
+       ``clear``, ``cma_entry``, ``snr_win_start``
    * - ``sched``
      - out
      - slot start, decided owner and rechecked owner
@@ -217,9 +219,25 @@ increments in that cycle.
 The enable of context ``c`` is ``ctx_cfg[c].enable``, with its value of the
 previous cycle kept in a register. A clear is requested by a ``reset_req[c]``
 pulse, or by the enable falling while the state is not OFF. The request is
-kept pending. In every cycle in which a request is pending (including the
-cycle of the request) and ``evt[c].llr_open`` is low, ``ctl[c].clear`` is
-high in the next cycle and the request is dropped.
+kept pending. ``ctl[c].clear_pending`` is high in every cycle in which a
+request is pending, including the cycle of the request, and low in every
+other cycle. In every cycle in which ``ctl[c].clear_pending`` is high and
+``evt[c].llr_open`` is low, ``ctl[c].clear`` is high in the next cycle and
+the request is dropped.
+
+``osd_demap`` opens no superframe in a cycle in which
+``ctl[c].clear_pending`` is high (``osd_demap`` unit document, section 7.1).
+This closes a race with the next superframe. ``llr_open`` falls in the cycle
+of the TLAST beat, and the next superframe's ``sof`` beat can be framed in
+that same cycle, one cycle before the clear arrives. Without the gate that
+beat would open a superframe which the clear then cuts. With it, a
+superframe that is being sent when the request is made ends as it would
+without the request, the next one is not sent, and the clear drops its
+beats before its last beat, so it has no status record. A clear issued
+by this rule therefore never finds a superframe open. The gate sits in
+``osd_demap`` because only the framing stage knows when a superframe opens,
+and the request enters it in the same cycle as it enters the state machine,
+so a request made in a cycle with ``llr_open`` low is also covered.
 
 In the cycle ``ctl[c].clear`` is high the state shows OFF, ``foe_req[c]``,
 ``sing_check[c]`` and every ``cmd[c]`` field are low, and every internal
@@ -375,3 +393,7 @@ are left out of formal builds. Every simulation runs them with
      - ``lol[c]`` is followed by a step of ``lol_count`` or finds it
        saturated, and ``lol_count`` changes only after ``lol[c]`` or at a
        clear
+   * - clear pending
+     - ``ctl[c].clear`` is high in the cycle after every cycle in which
+       ``ctl[c].clear_pending`` is high and ``evt[c].llr_open`` is low, and
+       only then

@@ -43,7 +43,7 @@ The ports are listed below.
        ``llr_scale_16qam``, ``snr_thresh``, ``hdr_thresh``
    * - ``ctl``
      - in
-     - lock state, ``clear``, ``snr_win_start``
+     - lock state, ``clear``, ``clear_pending``, ``snr_win_start``
    * - ``cnt``
      - in
      - counters for the status record
@@ -215,11 +215,21 @@ window without a report.
 7.1 Sent superframes
 --------------------
 
-Framing is decided for each beat as it moves into stage 8. A beat with
-``sof`` set, ``tag.track`` and ``tag.framed`` set opens a superframe when
-none is open. Every beat of an open superframe is sent, and the beat with
-``beat_idx = LAST`` is sent with TLAST and closes it. TUSER carries the
-payload bits, the beat's ``mod16``, ``sof`` and ``cut = 0``.
+Framing is decided for each beat as it moves into stage 8, from the beat
+and the inputs of its stage 7 cycle. A beat with ``sof`` set, ``tag.track``
+and ``tag.framed`` set opens a superframe when none is open and
+``ctl.clear_pending`` is low. Every beat of an open superframe is sent, and
+the beat with ``beat_idx = LAST`` is sent with TLAST and closes it. TUSER
+carries the payload bits, the beat's ``mod16``, ``sof`` and ``cut = 0``.
+
+A ``sof`` beat that would open a superframe while ``ctl.clear_pending`` is
+high does not open one, and its superframe is not sent, exactly as if its
+``tag.track`` were clear. ``osd_ctx`` raises ``clear_pending`` from a soft
+reset or disable request until the clear, so a superframe that begins
+between the request and the clear is never opened and then cut. Should the
+clear not follow, that superframe still ends at its beat with
+``beat_idx = LAST`` as a superframe that is not sent (section 7.3).
+``clear_pending`` has no effect on an open superframe.
 
 A beat with ``sof`` set that arrives while a superframe is open is not sent.
 It closes the open superframe with a closing beat in its place, and its own
@@ -297,4 +307,5 @@ set. The fields are given below.
 The module asserts that TLAST is set only on a beat with ``beat_idx = LAST``
 or a closing beat, that a status beat follows only a superframe end, that
 every superframe end with the state not OFF is followed by a status beat,
-and that no LLR beat is sent while no superframe is open.
+that no LLR beat is sent while no superframe is open, and that no
+superframe opens in a cycle with ``ctl.clear_pending`` high.
