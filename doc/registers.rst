@@ -112,7 +112,7 @@ default build.
      - RW
      - 15:0
      - acquisition window in rounds
-     - 64
+     - 64 (follows ``CFG``)
    * - 0x028
      - ``WATCHDOG``
      - RW
@@ -148,6 +148,20 @@ In the default slot table, slots ``s`` and ``s + 8`` are reserved for
 context ``s`` for every ``s < NSC`` and the other slots are spare with
 ``ctx`` 0. ``BUILD0``, ``BUILD1`` and the slot table reset value follow
 ``CFG``.
+
+The reset value of ``ACQ_WINDOW`` also follows ``CFG``, so that every build
+starts with a window of the same length in symbols. A round lasts
+``16 * slot_cycles`` cycles, and a lane that takes a beat in every cycle
+receives ``p`` symbols per cycle. The default window of 64 rounds then spans
+131,072 symbols, 16 superframes. The reset value is the least number of
+rounds that spans as many symbols at the build,
+
+``ACQ_WINDOW = ceil(8192 / (slot_cycles * p))``
+
+which is 64 at the default build and at most 4,096 over the ranges of
+section 2, within the field. Software that needs the value before reading
+the register computes it from ``p`` in ``BUILD0`` and ``slot_cycles`` in
+``BUILD1``.
 
 10.2.3 Context pages
 ^^^^^^^^^^^^^^^^^^^^

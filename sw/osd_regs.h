@@ -1,9 +1,10 @@
 /* =============================================================================
  * osd_regs.h : osd register offsets, fields and reset values
  * =============================================================================
- * Reset values that depend on the build (BUILD0, BUILD1 and the slot table)
- * are those of the default build: four subcarriers, 8 symbols per beat,
- * 11 taps, 16 cycles per slot and a lead of 4 slots.
+ * Reset values that depend on the build (BUILD0, BUILD1, the slot table and
+ * ACQ_WINDOW) are those of the default build: four subcarriers, 8 symbols per
+ * beat, 11 taps, 16 cycles per slot and a lead of 4 slots. BUILD0 and BUILD1
+ * give the parameters of the build at hand.
  */
 
 #ifndef OSD_REGS_H
@@ -223,6 +224,11 @@
 #define OSD_FOE_THRESH_RESET              0x00000800u
 #define OSD_SING_THRESH_RESET             0x00001999u
 #define OSD_IRQ_STATUS_RESET              0x00000000u
+
+/* ACQ_WINDOW reset of any build, ceil(8192 / (slot_cycles * p)) rounds, with
+ * p from BUILD0 and slot_cycles from BUILD1 */
+#define OSD_ACQ_WINDOW_RESET_OF(p, slot_cycles) \
+  ((8191u + (unsigned)(p) * (unsigned)(slot_cycles)) / ((unsigned)(p) * (unsigned)(slot_cycles)))
 
 #define OSD_CTX_CTRL_RESET                0x00000000u
 #define OSD_CTX_APPLY_RESET               0x00000000u
