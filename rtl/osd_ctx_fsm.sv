@@ -379,6 +379,7 @@ module osd_ctx_fsm
     ctl.state         = q.state;
     ctl.mode          = mode;
     ctl.clear         = q.clear;
+    ctl.clear_pending = pend_now;
     ctl.cma_entry     = q.cma_entry;
     ctl.snr_win_start = q.win_start;
 
@@ -416,6 +417,16 @@ module osd_ctx_fsm
   // a clear follows only the context's own request
   a_clear_own :
   assert property (@(posedge clk) disable iff (!rst_n) q.clear |-> $past(pend_now));
+
+  // a pending clear goes out as soon as no superframe is being sent
+  a_clear_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl.clear_pending && !evt.llr_open |=> q.clear);
+
+  a_clear_only_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) q.clear |-> $past(
+      ctl.clear_pending && !evt.llr_open
+  ));
 
   a_foe_req_state :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -199,6 +199,7 @@ package osd_pkg;
     logic [15:0]                       sing_thresh;     // singularity ratio, Q0.16
   } osd_glb_cfg_t;
 
+
   // ---------------------------------------------------------------------------
   // Per-context control from osd_ctx to every unit
   // ---------------------------------------------------------------------------
@@ -206,6 +207,7 @@ package osd_pkg;
     osd_lock_e   state;       // lock state
     osd_mode_e   mode;        // engine error mode
     logic        clear;          // context reset, one cycle
+    logic        clear_pending;  // clear requested and not yet issued
     logic        cma_entry;      // entry to CMA, one cycle
     logic        snr_win_start;  // start a short SNR window, one cycle
   } osd_ctx_ctl_t;

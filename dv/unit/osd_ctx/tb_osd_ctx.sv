@@ -383,12 +383,18 @@ class osd_ctx_fsm_model;
     endcase
   endfunction
 
-  function void expect_out(osd_ctx_cfg_t cfg, output osd_ctx_ctl_t ctl, output osd_cmd_t cmd,
-                           output osd_ctx_cnt_t cnt);
+  // request of this cycle or one still waiting
+  function bit pending_now(osd_ctx_cfg_t cfg, bit reset_req);
+    return pend || reset_req || (en_prev && !cfg.enable && state != LOCK_OFF);
+  endfunction
+
+  function void expect_out(osd_ctx_cfg_t cfg, bit reset_req, output osd_ctx_ctl_t ctl,
+                           output osd_cmd_t cmd, output osd_ctx_cnt_t cnt);
     ctl = '0;
     ctl.state = state;
     ctl.mode = mode(cfg);
     ctl.clear = clear;
+    ctl.clear_pending = pending_now(cfg, reset_req);
     ctl.cma_entry = cma_entry;
     ctl.snr_win_start = win_start;
     cmd = '0;
@@ -422,7 +428,7 @@ class osd_ctx_fsm_model;
     visits[state]++;
     md = mode(cfg);
     creq = reset_req || (en_prev && !cfg.enable && state != LOCK_OFF);
-    pnow = pend || creq;
+    pnow = pending_now(cfg, reset_req);
     issue = pnow && !evt.llr_open;
     go_cma = 0;
     go_fail = 0;
@@ -680,6 +686,10 @@ module tb_osd_ctx_fsm_bench
   int n_fail;
   int n_clear;
   int n_edge;
+  int req_kind[NSC];
+  bit req_held[NSC];
+  int n_released[2];
+  int n_at_once[2];
 
   initial begin
     osd_ctx_ctl_t e_ctl;
@@ -704,8 +714,12 @@ module tb_osd_ctx_fsm_bench
     foe_wait                                  = 0;
     foe_ctx                                   = 0;
     {n_track, n_lol, n_lol_sat, n_fail, n_clear, n_edge} = '0;
+    n_released = '{0, 0};
+    n_at_once  = '{0, 0};
     for (int c = 0; c < NSC; c++) begin
       model[c]     = new(c);
+      req_kind[c]  = 0;
+      req_held[c]  = 1'b0;
       sing_wait[c] = 0;
       freq_wait[c] = 0;
       win_wait[c]  = 0;
@@ -807,7 +821,18 @@ module tb_osd_ctx_fsm_bench
 
       #1;
       for (int c = 0; c < NSC; c++) begin
-        model[c].expect_out(ctx_cfg[c], e_ctl, e_cmd, e_cnt);
+        model[c].expect_out(ctx_cfg[c], reset_req[c], e_ctl, e_cmd, e_cnt);
+
+        // requests that wait for the superframe being sent, by kind
+        if (!model[c].pend && ctl[c].clear_pending) begin
+          req_kind[c] = reset_req[c] ? 0 : 1;
+          req_held[c] = 1'b0;
+        end
+        if (ctl[c].clear_pending && evt[c].llr_open) req_held[c] = 1'b1;
+        if (ctl[c].clear_pending && !evt[c].llr_open) begin
+          if (req_held[c]) n_released[req_kind[c]]++;
+          else n_at_once[req_kind[c]]++;
+        end
         if (ctl[c] !== e_ctl || cmd[c] !== e_cmd || cnt[c] !== e_cnt ||
             foe_req[c] !== model[c].foe_req || sing_check[c] !== model[c].sing_check ||
             foe_word[c] !== model[c].foe_word) begin
@@ -870,6 +895,13 @@ module tb_osd_ctx_fsm_bench
     if (n_lol_sat < 2) begin
       errors++;
       $display("fsm bench: fewer than two losses of lock with a saturated counter");
+    end
+    $display(
+        "fsm bench: clears after llr_open fell, soft reset %0d disable %0d, at once %0d and %0d",
+        n_released[0], n_released[1], n_at_once[0], n_at_once[1]);
+    if (n_released[0] == 0 || n_released[1] == 0 || n_at_once[0] == 0 || n_at_once[1] == 0) begin
+      errors++;
+      $display("fsm bench: a soft reset or disable waiting for llr_open was never exercised");
     end
     done = 1'b1;
   end
