@@ -438,7 +438,7 @@ module osd_demap
         out_last  = m7.last;
         open_d    = !m7.last;
         end_d     = m7.last;
-      end else if (m7.sof && m7.track && m7.framed) begin
+      end else if (m7.sof && m7.track && m7.framed && !ctl.clear_pending) begin
         out_valid = 1'b1;
         out_sent  = 1'b1;
         open_d    = 1'b1;
@@ -598,6 +598,10 @@ module osd_demap
 
   a_llr_open :
   assert property (@(posedge clk) disable iff (!rst_n) llr.tvalid && !llr.tlast |-> llr_open);
+
+  // no superframe opens while its context waits for a clear
+  a_no_open_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q && ctl.clear_pending |=> !open_q);
 
   a_cut_beat_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -217,6 +217,8 @@ module tb_osd_demap_bench #(
   int            n_sat;
   int            n_beats_qpsk;
   int            n_beats_16qam;
+  int            n_sof_sent;
+  int            n_race;
 
   // ---------------------------------------------------------------------------
   // Model step for cycle k, inputs of cycle k
@@ -432,7 +434,7 @@ module tb_osd_demap_bench #(
         out_last = c7.last;
         end_d = c7.last;
         m_open = !c7.last;
-      end else if (c7.sof && c7.track && c7.framed) begin
+      end else if (c7.sof && c7.track && c7.framed && !ctl.clear_pending) begin
         out_v = 1;
         out_sent = 1;
         m_open = 1;
@@ -551,6 +553,7 @@ module tb_osd_demap_bench #(
         $display("llr_open mismatch cycle %0d: dut %b model %b", k, llr_open, exp_open[k]);
     end
     if (sts.tvalid) n_status++;
+    if (llr.tvalid && llr.tuser.sof) n_sof_sent++;
     if (llr.tvalid && llr.tdata != '0) begin
       for (int j = 0; j < P; j++)
       for (int q = 0; q < 2; q++)
@@ -629,6 +632,7 @@ module tb_osd_demap_bench #(
     errors = 0;
     n_off = 0;
     {n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_beats_qpsk, n_beats_16qam} = '0;
+    {n_sof_sent, n_race} = '0;
     {m_cfg_valid, m_epoch, m_win_open, m_win_fresh, m_open, m_open_mod16, m_wd_prev, m_flag_buf, m_flag_wd} = '0;
     {m_mod16, m_scale_qpsk, m_scale_16qam, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
     m_acc = '{default: 0};
@@ -731,6 +735,71 @@ module tb_osd_demap_bench #(
       cycle_end();
     end
 
+    // A clear requested near the end of a sent superframe, with the next sof
+    // beat right after TLAST or after a gap. clear_pending and clear are
+    // driven as osd_ctx drives them. Variant 4 raises clear_pending and never
+    // clears, so the next superframe ends unsent with its own status record.
+    for (int variant = 0; variant < 5; variant++) begin
+      int gap_left;
+      bit pend;
+      bit clear_next;
+      bit pend_once;
+      int cut_before;
+      int status_before;
+      int sof_before;
+      int ticks;
+      gap_left = (variant == 1) ? 3 : (variant == 3) ? 9 : 0;
+      pend_once = (variant == 4);
+      while (!(llr_open && beat_idx == BEATS - 4)) begin
+        @(negedge clk);
+        ctl.clear         = 1'b0;
+        ctl.clear_pending = 1'b0;
+        ctl.snr_win_start = 1'b0;
+        buf_error         = 1'b0;
+        sf_track          = 1'b1;
+        sf_framed         = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      cut_before    = n_cut;
+      status_before = n_status;
+      sof_before    = n_sof_sent;
+      pend          = 1'b1;
+      clear_next    = 1'b0;
+      ticks         = pend_once ? BEATS + 40 : 60;
+      for (int t = 0; t < ticks; t++) begin
+        @(negedge clk);
+        ctl.clear         = clear_next;
+        ctl.clear_pending = pend;
+        clear_next        = 1'b0;
+        if (pend && !llr_open) begin
+          if (cyc >= 7 && arr[cyc-7].valid && arr[cyc-7].sof) n_race++;
+          clear_next = !pend_once;
+          pend       = 1'b0;
+        end
+        sf_track  = 1'b1;
+        sf_framed = 1'b1;
+        if (beat_idx == 0 && gap_left > 0) begin
+          drive_beat(1'b0, 0);
+          gap_left--;
+        end else begin
+          drive_beat(1'b1, 40);
+        end
+        #1;
+        cycle_end();
+      end
+      ctl.clear_pending = 1'b0;
+      // The sof beat of variant 3 arrives after the clear and opens as usual.
+      // Variant 4 runs on into the superframe after the unsent one.
+      if (n_cut != cut_before || n_sof_sent != sof_before + ((variant >= 3) ? 1 : 0) ||
+          n_status != status_before + (pend_once ? 2 : 1)) begin
+        errors++;
+        $display("tb_osd_demap p=%0d: clear variant %0d cut %0d sof sent %0d status %0d", P,
+                 variant, n_cut - cut_before, n_sof_sent - sof_before, n_status - status_before);
+      end
+    end
+
     // drain
     for (int t = 0; t < 3000; t++) begin
       @(negedge clk);
@@ -743,10 +812,10 @@ module tb_osd_demap_bench #(
     $display(
         "tb_osd_demap p=%0d: sent superframes %0d beats %0d status %0d cut %0d windows %0d saturated LLRs %0d off ends %0d errors %0d",
         P, n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_off, errors);
-    $display("tb_osd_demap p=%0d: LLR beats sent QPSK %0d 16QAM %0d", P, n_beats_qpsk,
-             n_beats_16qam);
+    $display("tb_osd_demap p=%0d: LLR beats sent QPSK %0d 16QAM %0d, sof beats held by a pending clear %0d",
+             P, n_beats_qpsk, n_beats_16qam, n_race);
     if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0 ||
-        n_beats_qpsk == 0 || n_beats_16qam == 0) begin
+        n_beats_qpsk == 0 || n_beats_16qam == 0 || n_race < 3) begin
       errors++;
       $display("tb_osd_demap p=%0d: a case was never exercised", P);
     end
