@@ -199,6 +199,15 @@ package osd_pkg;
     logic [15:0]                       sing_thresh;     // singularity ratio, Q0.16
   } osd_glb_cfg_t;
 
+  // Acquisition window reset, the rounds that span the symbols of 64 rounds
+  // of the default build
+  localparam int unsigned ACQ_SPAN_SYMBOLS = 131072;
+
+  function automatic logic [15:0] acq_window_reset(input osd_cfg_t cfg);
+    int unsigned round_symbols;
+    round_symbols = ROUND_SLOTS * cfg.slot_cycles * cfg.p;
+    return 16'((ACQ_SPAN_SYMBOLS + round_symbols - 1) / round_symbols);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-context control from osd_ctx to every unit

@@ -114,6 +114,11 @@ void osd_reg_info(int idx, int *offset, int *reset, int *wmask, int *access, int
   *ctx    = page;
 }
 
+/* ACQ_WINDOW reset of any build, by the header's formula */
+int osd_acq_window_reset_of(int p, int slot_cycles) {
+  return (int)OSD_ACQ_WINDOW_RESET_OF(p, slot_cycles);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -6,6 +6,7 @@
 // Register table from the C header
 // -----------------------------------------------------------------------------
 import "DPI-C" function int osd_reg_count();
+import "DPI-C" function int osd_acq_window_reset_of(int p, int slot_cycles);
 import "DPI-C" function void osd_reg_info(
   input  int idx,
   output int offset,
@@ -644,6 +645,13 @@ module tb_osd_regs;
     if (err || rdata !== 32'h0007_0402) fail($sformatf("BUILD0 of two contexts 0x%08h", rdata));
     master_two.transfer(1'b0, 'h008, 0, 4'h0, rdata, err);
     if (err || rdata !== 32'h0000_0605) fail($sformatf("BUILD1 of two contexts 0x%08h", rdata));
+    // ACQ_WINDOW reset follows slot_cycles and p, 410 rounds at P = 4 and five-cycle slots
+    if (model.reset_of['h024] !== 32'(osd_acq_window_reset_of(CFG.p, CFG.slot_cycles)))
+      fail("ACQ_WINDOW reset of the default build against the header formula");
+    master_two.transfer(1'b0, 'h024, 0, 4'h0, rdata, err);
+    if (err || rdata !== 32'(osd_acq_window_reset_of(CFG_TWO.p, CFG_TWO.slot_cycles))
+        || glb_cfg_two.acq_window !== 16'(osd_acq_window_reset_of(CFG_TWO.p, CFG_TWO.slot_cycles)))
+      fail($sformatf("ACQ_WINDOW of two contexts 0x%08h", rdata));
     master_two.transfer(1'b0, 'h010, 0, 4'h0, rdata, err);
     if (err || rdata !== 32'h0000_0098)
       fail($sformatf("SLOT_TABLE0 of two contexts 0x%08h", rdata));
