@@ -194,6 +194,7 @@ module osd_ctx_probe
         ov[b+15] = int'(cnt[c].failures);
         ov[b+16] = int'(foe_word[c]);
         ov[b+17] = int'(lol[c]);
+        ov[b+18] = int'(ctl[c].clear_pending);
         states_seen[c] |= 1 << int'(ctl[c].state);
       end
       if (sched.now_valid) served[sched.now_ctx]++;

@@ -63,6 +63,7 @@ module osd_demap_probe
     input int hdr_thresh,
     input int state,
     input int clear,
+    input int clear_pending,
     input int snr_win_start,
     input int lock_count,
     input int lol_count,
@@ -124,7 +125,8 @@ module osd_demap_probe
                   int'(cpr_beat.tag.cfg_epoch), int'(cpr_beat.tag.framed), int'(cpr_beat.tag.track),
                   int'(cpr_beat.slip), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale_qpsk),
                   int'(ctx_cfg.llr_scale_16qam), int'(ctx_cfg.snr_thresh), int'(ctx_cfg.hdr_thresh), int'(ctl.state),
-                  int'(ctl.clear), int'(ctl.snr_win_start), int'(cnt.lock_count),
+                  int'(ctl.clear), int'(ctl.clear_pending), int'(ctl.snr_win_start),
+                  int'(cnt.lock_count),
                   int'(cnt.lol_count), int'(buf_error), int'(wd_expired), exp_llr_valid,
                   exp_llr_tdata, exp_llr_tuser, exp_llr_tlast, exp_sts_valid, exp_sts_tdata,
                   exp_win_done, exp_win_pass);

@@ -54,6 +54,12 @@ int Ctx::mode_of(const Fsm& f, const CtxCfg& cfg) const {
   }
 }
 
+// a request made in this cycle or kept from an earlier one
+bool Ctx::clear_pending(const Fsm& f, const CtxCfg& cfg, bool reset_req) const {
+  bool request = reset_req || (!cfg.enable && f.enable_prev && f.state != LOCK_OFF);
+  return f.clear_pending || request;
+}
+
 void Ctx::enter_cma(Fsm& f) {
   f.state = LOCK_CMA;
   f.w = 0;
@@ -87,8 +93,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
   n.enable_prev = cfg.enable;
 
   // clear request and issue
-  bool request = in.reset_req[c] || (!cfg.enable && f.enable_prev && f.state != LOCK_OFF);
-  bool pending = f.clear_pending || request;
+  bool pending = clear_pending(f, cfg, in.reset_req[c]);
   if (pending && !evt.llr_open) {
     uint32_t word = f.foe_word;
     n = Fsm{};
@@ -232,13 +237,14 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
 // One cycle
 // -----------------------------------------------------------------------------
 CtxOut Ctx::step(const CtxIn& in) {
-  CtxOut out = begin(in.glb, in.cfg);
+  CtxOut out = begin(in.glb, in.cfg, in.reset_req);
   advance(in);
   out.lol = lol_;
   return out;
 }
 
-CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg) {
+CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg,
+                  const std::array<bool, MAX_NSC>& reset_req) {
   CtxOut out;
 
   // registered outputs
@@ -246,6 +252,7 @@ CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg) {
     const Fsm& f = fsm_[c];
     out.ctl[c].state = f.state;
     out.ctl[c].mode = mode_of(f, cfg[c]);
+    out.ctl[c].clear_pending = clear_pending(f, cfg[c], reset_req[c]);
     out.ctl[c].clear = f.clear;
     out.ctl[c].cma_entry = f.cma_entry;
     out.ctl[c].snr_win_start = f.snr_win_start;

@@ -85,6 +85,7 @@ struct CtxIn {
 struct CtlOut {
   int state = LOCK_OFF;
   int mode = MODE_IDLE;
+  bool clear_pending = false;  // from the registers and the inputs, set by begin
   bool clear = false;
   bool cma_entry = false;
   bool snr_win_start = false;
@@ -137,7 +138,8 @@ class Ctx {
   // then the registers of the next cycle.
   CtxOut step(const CtxIn& in);
   // step split in two: registered outputs first, then the inputs
-  CtxOut begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg);
+  CtxOut begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg,
+               const std::array<bool, MAX_NSC>& reset_req);
   void advance(const CtxIn& in);
   // loss of lock counted in the cycle of the last advance
   const std::array<bool, MAX_NSC>& lol() const { return lol_; }
@@ -181,6 +183,7 @@ class Ctx {
   };
 
   int mode_of(const Fsm& f, const CtxCfg& cfg) const;
+  bool clear_pending(const Fsm& f, const CtxCfg& cfg, bool reset_req) const;
   void enter_cma(Fsm& f);
   void enter_backoff(Fsm& f, const GlbCfg& glb);
   void step_fsm(int c, const CtxIn& in, bool tick, Fsm& next);

@@ -185,7 +185,7 @@ DemapOut Demap::step(const DemapIn& in) {
       open_ = false;
       ended = true;
       ended_cut = true;
-    } else if (t.sof && t.track && t.framed && !open_) {
+    } else if (t.sof && t.track && t.framed && !open_ && !pending_prev_) {
       open_ = true;
       open_mod16_ = e.cfg.mod16;
       out.llr_valid = true;
@@ -229,6 +229,7 @@ DemapOut Demap::step(const DemapIn& in) {
   // inputs of this cycle
   bool wd_rise = in.wd_expired && !wd_prev_;
   wd_prev_ = in.wd_expired;
+  pending_prev_ = in.clear_pending;
   if (in.clear) {
     if (open_) close_next_ = true;
     open_ = false;

@@ -28,6 +28,7 @@ struct DemapIn {
   DemapCfg cfg;
   uint32_t state = 0;
   bool clear = false;
+  bool clear_pending = false;
   bool snr_win_start = false;
   uint32_t lock_count = 0;
   uint32_t lol_count = 0;
@@ -101,6 +102,7 @@ class Demap {
   bool open_ = false;
   bool open_mod16_ = false;
   bool close_next_ = false;
+  bool pending_prev_ = false;  // clear_pending of the stage 7 cycle
   bool wd_prev_ = false;
   uint32_t sf_count_ = 0;
   int32_t snr_ = 0;

@@ -89,7 +89,8 @@ void osd_dm_reset(int lane) {
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
                  const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int llr_scale, int llr_scale_16qam, int snr_thresh,
-                 int hdr_thresh, int state, int clear, int snr_win_start, int lock_count, int lol_count,
+                 int hdr_thresh, int state, int clear, int clear_pending, int snr_win_start, int lock_count,
+                 int lol_count,
                  int buf_error, int wd_expired, svBit* llr_valid, svBitVecVal* llr_tdata, svBitVecVal* llr_tuser,
                  svBit* llr_tlast, svBit* sts_valid, svBitVecVal* sts_tdata, svBit* win_done, svBit* win_pass) {
   DemapLane& dl = demap_lanes[lane];
@@ -114,6 +115,7 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   in.cfg.hdr_thresh = static_cast<uint32_t>(hdr_thresh) & 0xff;
   in.state = static_cast<uint32_t>(state);
   in.clear = clear != 0;
+  in.clear_pending = clear_pending != 0;
   in.snr_win_start = snr_win_start != 0;
   in.lock_count = static_cast<uint32_t>(lock_count) & 0xffff;
   in.lol_count = static_cast<uint32_t>(lol_count) & 0xffff;
@@ -606,7 +608,8 @@ enum CtxOutCtxField : int {
   CO_ATTEMPTS,
   CO_FAILURES,
   CO_FOE_WORD,
-  CO_LOL
+  CO_LOL,
+  CO_CLEAR_PENDING
 };
 
 std::unique_ptr<osd_model::Ctx> ctx_model;
@@ -677,6 +680,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("ctl" + p + ".state", out.ctl[c].state, v[CO_STATE]);
     d.check("ctl" + p + ".mode", out.ctl[c].mode, v[CO_MODE]);
     d.check("ctl" + p + ".clear", out.ctl[c].clear, v[CO_CLEAR]);
+    d.check("ctl" + p + ".clear_pending", out.ctl[c].clear_pending, v[CO_CLEAR_PENDING]);
     d.check("ctl" + p + ".cma_entry", out.ctl[c].cma_entry, v[CO_CMA_ENTRY]);
     d.check("ctl" + p + ".snr_win_start", out.ctl[c].snr_win_start, v[CO_WIN_START]);
     d.check("cmd" + p + ".init", out.cmd[c].init, v[CO_INIT]);

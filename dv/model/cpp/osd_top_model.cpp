@@ -42,7 +42,7 @@ void Top::step(const TopIn& in) {
 
   // registered outputs
   const RegsOut r = regs_.begin();
-  ctx_out_ = ctx_.begin(r.glb, r.ctx_cfg);
+  ctx_out_ = ctx_.begin(r.glb, r.ctx_cfg, r.reset_req);
   const CtxOut& co = ctx_out_;
   for (Lane& lane : lanes_) lane.begin();
 
