@@ -144,6 +144,11 @@ package osd_tb_pkg;
       return SF_SYMBOLS / p;
     endfunction
 
+    // ACQ_WINDOW after reset: the rounds that span 64 rounds of the default build
+    function int acq_window_reset();
+      return (8192 + slot_cycles * p - 1) / (slot_cycles * p);
+    endfunction
+
     // symbol j of beat b is payload
     function bit is_payload(int beat, int j);
       int n = beat * p + j;
@@ -1086,7 +1091,7 @@ package osd_tb_pkg;
       check_reg(osd_regmap::SLOT_TABLE1, table_value, "SLOT_TABLE1");
       check_reg(osd_regmap::CAPS, 32'h0808_0808, "CAPS");
       check_reg(osd_regmap::BACKOFF, 32'h0000_0604, "BACKOFF");
-      check_reg(osd_regmap::ACQ_WINDOW, 64, "ACQ_WINDOW");
+      check_reg(osd_regmap::ACQ_WINDOW, 32'(cfg.acq_window_reset()), "ACQ_WINDOW");
       check_reg(osd_regmap::WATCHDOG, 4096, "WATCHDOG");
       check_reg(osd_regmap::FOE_LIMIT, 2048, "FOE_LIMIT");
       check_reg(osd_regmap::FOE_THRESH, 32'h0800, "FOE_THRESH");
@@ -1704,7 +1709,7 @@ package osd_tb_pkg;
       end
 
       // dark leaf: watchdog, loss of lock, then back and acquired again
-      apb.write(osd_regmap::ACQ_WINDOW, 64);
+      apb.write(osd_regmap::ACQ_WINDOW, 32'(cfg.acq_window_reset()));
       drv.mute[dark] = 1'b1;
       wait_cycles(3 * 4096);
       read_counts(dark, lock_count, lol_count, attempts, failures);

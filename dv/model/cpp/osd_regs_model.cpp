@@ -40,7 +40,9 @@ uint32_t merge(uint32_t old, uint32_t data, uint32_t strb, uint32_t mask) {
 
 }  // namespace
 
-Regs::Regs(int nsc) : nsc_(nsc) { reset(); }
+Regs::Regs(int nsc, int p, int slot_cycles) : nsc_(nsc), acq_window_reset_(acq_window_reset(p, slot_cycles)) {
+  reset();
+}
 
 // -----------------------------------------------------------------------------
 // Context register decode
@@ -143,7 +145,7 @@ void Regs::reset() {
   caps_shadow_ = caps_active_ = 0x08080808;
   table_apply_ = false;
   backoff_ = 0x604;
-  acq_window_ = 64;
+  acq_window_ = acq_window_reset_;
   watchdog_ = 4096;
   foe_limit_ = 2048;
   foe_thresh_ = 0x800;

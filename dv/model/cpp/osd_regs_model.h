@@ -17,6 +17,11 @@ namespace osd_model {
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
 
+// rounds that span the 131,072 symbols of 64 rounds of the default build
+constexpr uint32_t acq_window_reset(int p, int slot_cycles) {
+  return (8192u + uint32_t(p * slot_cycles) - 1) / uint32_t(p * slot_cycles);
+}
+
 // -----------------------------------------------------------------------------
 // Active control sets as the units see them
 // -----------------------------------------------------------------------------
@@ -79,7 +84,7 @@ struct RegsIn {
 // -----------------------------------------------------------------------------
 class Regs {
  public:
-  explicit Regs(int nsc);
+  Regs(int nsc, int p, int slot_cycles);
   void reset();
   // outputs of the cycle, all from registers
   RegsOut begin() const;
@@ -111,6 +116,7 @@ class Regs {
   ActiveCfg decode(const Set& set) const;
 
   int nsc_;
+  uint32_t acq_window_reset_;
   std::array<Set, MAX_NSC> shadow_{};
   std::array<Set, MAX_NSC> active_{};
   std::array<bool, MAX_NSC> apply_{};
