@@ -115,18 +115,6 @@ numbering is a resolved entry.
        with no bit errors, but the test does not read the NCO word to
        confirm the move.
      - The status record does not carry the NCO word.
-   * - 19
-     - ``resets`` and ``corner`` fail. A soft reset of a tracking context
-       is copied at an ``osd_tr`` boundary while the LLR stream still sends
-       the previous superframe. When the next superframe's ``sof`` beat
-       follows its TLAST without a gap, that beat is sent, and the clear
-       then closes the new superframe with a closing beat and a status
-       record with ``cut`` set.
-     - The interface specification (section 11.4) clears the context when
-       the superframe being sent ends, so no superframe should be opened
-       and cut. The unit documents of ``osd_ctx`` and ``osd_demap``, their
-       models and the RTL agree with each other, so all three must follow
-       the interface specification.
    * - 21
      - With the three-tap tracker the floating-point model's 16QAM BER at
        13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
