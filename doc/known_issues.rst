@@ -145,13 +145,12 @@ numbering is a resolved entry.
        measurement. The ``osd_tr`` unit document gives slower gains as the
        alternative.
    * - 25
-     - Three cover points of the plan are not hit: an X/Y swap found by
-       frame sync, a singularity found, and an elastic-buffer error, each
-       on context 0 at the top level (``make coverage``).
-     - The top-level cases do not swap the polarizations, the singularity
-       case stops early (entry 16), and no case over- or underflows the
-       elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr`` cover each one
-       alone.
+     - Two cover points of the plan are not hit: a singularity found and
+       an elastic-buffer error, each on context 0 at the top level
+       (``make coverage``).
+     - The singularity case stops early (entry 16), and no case over- or
+       underflows the elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr``
+       cover each one alone.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,

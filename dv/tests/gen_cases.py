@@ -170,6 +170,13 @@ CASES = {
              freq_hz=-250e6, freq_steps=((4 * SF + 1000 - 6000, 250e6),),
              long_gaps=((4 * SF + 1000 - 6000, 5000),), start_symbol=6000),
     ]),
+    # subcarrier 0 arrives with X and Y exchanged, so frame sync must swap
+    "xy_swap": dict(superframes=8, subcarriers=[
+        dict(seed=2901, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=80e6, rot_angle=math.pi / 2, start_symbol=3100),
+        dict(seed=2902, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-80e6, start_symbol=6300),
+    ]),
     "mod_change": dict(superframes=8, subcarriers=[
         dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
