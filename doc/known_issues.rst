@@ -130,18 +130,6 @@ numbering is a resolved entry.
        with no bit errors, but the test does not read the NCO word to
        confirm the move.
      - The status record does not carry the NCO word.
-   * - 19
-     - ``resets`` and ``corner`` fail. A soft reset of a tracking context
-       is copied at an ``osd_tr`` boundary while the LLR stream still sends
-       the previous superframe. When the next superframe's ``sof`` beat
-       follows its TLAST without a gap, that beat is sent, and the clear
-       then closes the new superframe with a closing beat and a status
-       record with ``cut`` set.
-     - The interface specification (section 11.4) clears the context when
-       the superframe being sent ends, so no superframe should be opened
-       and cut. The unit documents of ``osd_ctx`` and ``osd_demap``, their
-       models and the RTL agree with each other, so all three must follow
-       the interface specification.
    * - 21
      - With the three-tap tracker the floating-point model's 16QAM BER at
        13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
@@ -176,13 +164,12 @@ numbering is a resolved entry.
        this slow is also why the centroid cannot teach the loop a clock
        offset (entry 6).
    * - 25
-     - Three cover points of the plan are not hit: an X/Y swap found by
-       frame sync, a singularity found, and an elastic-buffer error, each
-       on context 0 at the top level (``make coverage``).
-     - The top-level cases do not swap the polarizations, the singularity
-       case stops early (entry 16), and no case over- or underflows the
-       elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr`` cover each one
-       alone.
+     - Two cover points of the plan are not hit: a singularity found and
+       an elastic-buffer error, each on context 0 at the top level
+       (``make coverage``).
+     - The singularity case stops early (entry 16), and no case over- or
+       underflows the elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr``
+       cover each one alone.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,

@@ -199,6 +199,16 @@ package osd_pkg;
     logic [15:0]                       sing_thresh;     // singularity ratio, Q0.16
   } osd_glb_cfg_t;
 
+  // Acquisition window reset, the rounds that span the symbols of 64 rounds
+  // of the default build
+  localparam int unsigned ACQ_SPAN_SYMBOLS = 131072;
+
+  function automatic logic [15:0] acq_window_reset(input osd_cfg_t cfg);
+    int unsigned round_symbols;
+    round_symbols = ROUND_SLOTS * cfg.slot_cycles * cfg.p;
+    return 16'((ACQ_SPAN_SYMBOLS + round_symbols - 1) / round_symbols);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-context control from osd_ctx to every unit
   // ---------------------------------------------------------------------------
@@ -206,6 +216,7 @@ package osd_pkg;
     osd_lock_e   state;       // lock state
     osd_mode_e   mode;        // engine error mode
     logic        clear;          // context reset, one cycle
+    logic        clear_pending;  // clear requested and not yet issued
     logic        cma_entry;      // entry to CMA, one cycle
     logic        snr_win_start;  // start a short SNR window, one cycle
   } osd_ctx_ctl_t;

@@ -9,7 +9,7 @@ namespace osd_model {
 Top::Top(int nsc, int p, int ntaps, int slot_cycles, int lead)
     : nsc_(nsc),
       p_(p),
-      regs_(nsc),
+      regs_(nsc, p, slot_cycles),
       ctx_(nsc, slot_cycles, lead),
       upd_(nsc, p, ntaps, slot_cycles, lead),
       acq_(nsc, p) {
@@ -42,7 +42,7 @@ void Top::step(const TopIn& in) {
 
   // registered outputs
   const RegsOut r = regs_.begin();
-  ctx_out_ = ctx_.begin(r.glb, r.ctx_cfg);
+  ctx_out_ = ctx_.begin(r.glb, r.ctx_cfg, r.reset_req);
   const CtxOut& co = ctx_out_;
   for (Lane& lane : lanes_) lane.begin();
 
