@@ -467,7 +467,6 @@ module osd_cpr
   err_t [2-1:0][2-1:0] g1_err_re;
   err_t [2-1:0][2-1:0] g1_err_im;
   osd_sym_t [2-1:0][NT-1:0][2-1:0] g1_sym;
-  osd_sym_t [2-1:0][2-1:0] g1_ref;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,29 +478,10 @@ module osd_cpr
 
   always_ff @(posedge clk) begin
     g1_sym <= o_pick_s;
-    g1_ref <= dd_ref.ref_rot;
     for (int i = 0; i < 2; i++) begin
       for (int p = 0; p < 2; p++) begin
         g1_err_re[i][p] <= err_t'(dd_ref.ref_rot[i][p].re) - err_t'(o_pick_u[i][p].re);
         g1_err_im[i][p] <= err_t'(dd_ref.ref_rot[i][p].im) - err_t'(o_pick_u[i][p].im);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Tracker gradient operands
-  // ---------------------------------------------------------------------------
-  osd_sym_t [2-1:0][NT-1:0][2-1:0][2-1:0] g1_opnd;
-
-  // The centre diagonal takes its gain from the reference, which keeps the output unbiased
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      for (int t = 0; t < NT; t++) begin
-        for (int p = 0; p < 2; p++) begin
-          for (int q = 0; q < 2; q++) begin
-            g1_opnd[i][t][p][q] = (t == CENTRE && p == q) ? g1_ref[i][p] : g1_sym[i][t][q];
-          end
-        end
       end
     end
   end
@@ -529,10 +509,10 @@ module osd_cpr
       for (int t = 0; t < NT; t++) begin
         for (int p = 0; p < 2; p++) begin
           for (int q = 0; q < 2; q++) begin
-            g2_rr[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_opnd[i][t][p][q].re);
-            g2_ii[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_opnd[i][t][p][q].im);
-            g2_ir[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_opnd[i][t][p][q].re);
-            g2_ri[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_opnd[i][t][p][q].im);
+            g2_rr[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].re);
+            g2_ii[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].im);
+            g2_ir[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].re);
+            g2_ri[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].im);
           end
         end
       end

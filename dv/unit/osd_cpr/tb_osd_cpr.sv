@@ -606,7 +606,7 @@ module tb_osd_cpr;
               cplx_t x;
               er = jb.ref_rot[i][p].re - jb.pick_u[i][p].re;
               ei = jb.ref_rot[i][p].im - jb.pick_u[i][p].im;
-              x  = (t == 1 && p == q) ? jb.ref_rot[i][p] : jb.pick_s[i][t][q];
+              x  = jb.pick_s[i][t][q];
               gre[t][p][q] += er * x.re + ei * x.im;
               gim[t][p][q] += ei * x.re - er * x.im;
             end
