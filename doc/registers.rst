@@ -194,7 +194,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 12:8, 20:16, 28:24
      - ``cent_kp``, ``trk_step``, ``ft_gain``, ``cent_ki``
-     - 0x090A0904
+     - 0x090A0804
    * - 0x14
      - ``CPR``
      - SH

@@ -62,7 +62,7 @@ module osd_regs
   localparam logic [4:0] TR_KI_ACQ_RESET = 5'd9;
   localparam logic [4:0] CENT_KP_RESET = 5'd4;
   localparam logic [4:0] CENT_KI_RESET = 5'd9;
-  localparam logic [4:0] TRK_STEP_RESET = 5'd9;
+  localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
 
   // Other context controls

@@ -228,7 +228,7 @@
 #define OSD_CTX_APPLY_RESET               0x00000000u
 #define OSD_CTX_STEPS_RESET               0x00070606u
 #define OSD_CTX_TR_GAINS_RESET            0x09040C06u
-#define OSD_CTX_LOOP_GAINS_RESET          0x090A0904u
+#define OSD_CTX_LOOP_GAINS_RESET          0x090A0804u
 #define OSD_CTX_CPR_RESET                 0x00040320u
 #define OSD_CTX_LLR_RESET                 0x00806020u
 #define OSD_CTX_SNR_THRESH_RESET          0x00000A00u

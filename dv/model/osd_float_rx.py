@@ -81,7 +81,7 @@ class RxCfg:
     cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
-    trk_step: float = 2.0 ** -8
+    trk_step: float = 2.0 ** -7
     trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
     cpr_window: int = 32
     bps_phases: int = 16
