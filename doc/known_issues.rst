@@ -39,12 +39,26 @@ numbering is a resolved entry.
        the DGD (entry 7) are the likely causes. Not analysed further.
    * - 3
      - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL with the
-       default registers: at 13.9 dB the BER is 1.4e-2 on both
-       subcarriers, an implied SNR 0.5 to 0.6 dB below the channel
-       (``ber_16qam``, ``make test-top``).
-     - The floating-point model alone is 0.53 dB from theory with the
-       three-tap tracker (entry 21), so the fixed-point loss is small but
-       no margin is left.
+       default registers: at 13.9 dB the implied SNR is 0.60 and 0.50 dB
+       below the channel on the two subcarriers (``ber_16qam``,
+       ``make test-top``). Two attempts have not met the target. The best
+       RTL figure, with ``trk_step`` 9, is 0.53 dB on both subcarriers.
+       ``llr_ber`` decides a zero LLR as bit 0. Counted as half an error,
+       the same runs give 0.88 and 0.78 dB, so the figure above is
+       flattered by that rule.
+     - The floating-point model alone is 0.50 to 0.61 dB from theory on
+       these channels (entry 21). The second attempt, recorded in the
+       ``osd_cpr`` unit document (section 4.5), tried the tracker step, a
+       smaller side-tap step, the engine's DD step and a tracker centre
+       gain adapted against the reference, which removes a gain bias of
+       about 0.955. The unbiased gain reached 0.22 dB on the model at P = 8
+       but 0.66 and 0.71 dB on the RTL under the zero-as-bit-0 rule,
+       because with the 16QAM LLR scale of 4.0 the inner-bit LLR is zero
+       for amplitudes of 241 to 271, which moves the effective threshold
+       to suit the biased gain. Under the half-error rule it was the best
+       setting (0.70 and 0.72 dB). Meeting the target looks to need the
+       unbiased gain together with a larger 16QAM LLR scale or a demapper
+       that never rounds to zero. None of the trial changes was kept.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).
@@ -134,8 +148,12 @@ numbering is a resolved entry.
      - With the three-tap tracker the floating-point model's 16QAM BER at
        13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
        (``test_16qam_ber_1e2_within_half_db``, expected to fail). With one
-       tap it was 0.47 dB.
-     - The side taps add adaptation noise on a channel without DGD.
+       tap it was 0.47 dB. The model's default ``ft_gain`` is 2^-7, which
+       does not match the register's reset value of 10.
+     - The side taps add adaptation noise on a channel without DGD, and the
+       centre diagonal settles at a gain of about 0.955 (entry 3). The
+       ``ft_gain`` default was seen in a study and not changed, because the
+       fixed-point penalty tests compare against this model.
    * - 22
      - The four-at-once target is held on the default build for one
        channel realization only (``acq_four_full``). The three
