@@ -498,16 +498,24 @@ the result of the previous one, and the result is visible in ``T + 1``.
    * - ``init``
      - every tap zero, then ``h_0[C] = h_3[C] = 4.0`` (``0x400000 + j0``)
    * - ``orth``
-     - ``h_2[k] = -conj(h_1[N-1-k])`` and ``h_3[k] = conj(h_0[N-1-k])``
+     - ``h_2[k] = -conj(h_1[2C-k])`` and ``h_3[k] = conj(h_0[2C-k])`` where
+       ``2C - k`` lies in ``0..N-1``, and ``h_2[k] = h_3[k] = 0`` elsewhere
    * - ``shift_row[0]``
      - ``h_0[k] = h_0[k-2]``, ``h_1[k] = h_1[k-2]`` for ``k >= 2``, taps 0
        and 1 zero
    * - ``shift_row[1]``
      - the same for ``h_2`` and ``h_3``
 
-The orthogonalize rule is the time-reversed conjugate of the X row
-(``h_yx[k] = -conj(h_xy[N-1-k])``, ``h_yy[k] = conj(h_xx[N-1-k])``).
-Negation saturates to 24 bits, so ``-(-2^23)`` becomes ``2^23 - 1``.
+The orthogonalize rule is the time-reversed conjugate of the X row about
+the centre tap (``h_yx[k] = -conj(h_xy[2C-k])``, ``h_yy[k] =
+conj(h_xx[2C-k])``). An X row centred on ``C`` therefore gives a Y row
+centred on ``C``, and both outputs keep the same delay. For ``N = 4m + 3``
+the centre lies one tap before the middle, so the last two taps of the Y
+row are zero and the last two of the X row are not used. A mirror about the
+middle of the array would delay the Y output by one symbol against X at
+these sizes, and the header search would then see the two headers one
+symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
+``2^23 - 1``.
 
 The spike value 4.0 matches the channel level of the interface
 specification (complex RMS about 90) to the CMA radius (about 465 for 16QAM
