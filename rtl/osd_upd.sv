@@ -64,6 +64,8 @@ module osd_upd
   localparam int unsigned POST_DLY = SC + LAND_LAT;
   localparam int unsigned ROT_W = 2 * 16;
   localparam int CENTRE = 2 * (NTAPS / 4);
+  // Mirror about the centre tap, not the array middle, so X and Y keep one delay
+  localparam int MIRROR = 2 * CENTRE;
   localparam int unsigned PAIR_LAT = MIMO_LAT + CPR_LAT + (15 + CFG.p - 1) / CFG.p;
 
   localparam logic signed [MTAP_W-1:0] SPIKE = 24'sh400000;
@@ -437,11 +439,13 @@ module osd_upd
         end
         orthed = start;
         if (pend_q[c].orth) begin
-          for (int k = 0; k < NTAPS; k++) begin
-            orthed[2][k].re = neg24(start[1][NTAPS-1-k].re);
-            orthed[2][k].im = start[1][NTAPS-1-k].im;
-            orthed[3][k].re = start[0][NTAPS-1-k].re;
-            orthed[3][k].im = neg24(start[0][NTAPS-1-k].im);
+          orthed[2] = '0;
+          orthed[3] = '0;
+          for (int k = 0; k <= MIRROR; k++) begin
+            orthed[2][k].re = neg24(start[1][MIRROR-k].re);
+            orthed[2][k].im = start[1][MIRROR-k].im;
+            orthed[3][k].re = start[0][MIRROR-k].re;
+            orthed[3][k].im = neg24(start[0][MIRROR-k].im);
           end
         end
         wired = orthed;

@@ -573,11 +573,12 @@ module tb_osd_upd;
             longint si[4][N];
             sr = wr;
             si = wi;
+            // mirror about the centre tap, zero past the mirrored end
             for (int k = 0; k < N; k++) begin
-              wr[2][k] = sat(-sr[1][N-1-k], 24);
-              wi[2][k] = si[1][N-1-k];
-              wr[3][k] = sr[0][N-1-k];
-              wi[3][k] = sat(-si[0][N-1-k], 24);
+              wr[2][k] = (k <= 2 * C) ? sat(-sr[1][2*C-k], 24) : 0;
+              wi[2][k] = (k <= 2 * C) ? si[1][2*C-k] : 0;
+              wr[3][k] = (k <= 2 * C) ? sr[0][2*C-k] : 0;
+              wi[3][k] = (k <= 2 * C) ? sat(-si[0][2*C-k], 24) : 0;
             end
           end
           for (int row = 0; row < 2; row++) begin
