@@ -565,10 +565,15 @@ class Engine:
         self.err_energy[ctx] = 1.0
         self.inflight = collections.deque(e for e in self.inflight if e[1] != ctx)
 
-    def orthogonalise(self, ctx):
+    def orthogonalise(self, ctx, centre):
+        # mirror about the centre tap, zero where 2C - k leaves the row
         h = self.master[ctx]
-        h[2] = -np.conj(h[1][::-1])
-        h[3] = np.conj(h[0][::-1])
+        k = np.arange(self.cfg.ntaps)
+        m = 2 * centre - k
+        inside = (m >= 0) & (m < self.cfg.ntaps)
+        m = np.clip(m, 0, self.cfg.ntaps - 1)
+        h[2] = np.where(inside, -np.conj(h[1][m]), 0)
+        h[3] = np.where(inside, np.conj(h[0][m]), 0)
 
     def shift_row(self, ctx, row):
         h = self.master[ctx]
@@ -842,7 +847,7 @@ class Receiver:
         cmd = self.cmd[c]
         lane = self.lanes[c]
         if cmd.pop("orth", False):
-            self.engine.orthogonalise(c)
+            self.engine.orthogonalise(c, lane.centre)
         if "shift" in cmd:
             bits = cmd.pop("shift")
             for row in range(2):

@@ -348,10 +348,17 @@ UpdOut Upd::step(const UpdIn& in) {
       h[3][centre_] = Cplx(0x400000, 0);
     }
     if (x.pend.orth) {
+      // mirror about the centre tap, zero where 2C - k leaves the row
       TapSet g = h;
       for (int k = 0; k < n_; k++) {
-        const Cplx& a = g[1][n_ - 1 - k];
-        const Cplx& b = g[0][n_ - 1 - k];
+        int m = 2 * centre_ - k;
+        if (m < 0 || m >= n_) {
+          h[2][k] = Cplx();
+          h[3][k] = Cplx();
+          continue;
+        }
+        const Cplx& a = g[1][m];
+        const Cplx& b = g[0][m];
         h[2][k] = Cplx(neg24(a.re), a.im);
         h[3][k] = Cplx(b.re, neg24(b.im));
       }
