@@ -168,6 +168,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
         if (mode == MODE_DD) n.dd = std::min(f.dd + in.updates[c], COUNT13_MAX);
       }
       if (in.sync_valid[c]) n.framed = true;
+      if (!f.framed) n.cmd.shift_row = in.hdr_shift[c] & 3;
       if (in.hdr_sf_miss[c] && !f.framed) {
         if (f.edge) {
           int32_t word = static_cast<int32_t>(f.foe_word);

@@ -78,6 +78,7 @@ struct CtxIn {
   FoeRsp foe_rsp;
   std::array<bool, MAX_NSC> sync_valid{};
   std::array<bool, MAX_NSC> hdr_sf_miss{};
+  std::array<uint32_t, MAX_NSC> hdr_shift{};
   std::array<bool, MAX_NSC> sing_done{};
   std::array<bool, MAX_NSC> sing_flag{};
 };

@@ -657,6 +657,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     in.freq_done[c] = v[CI_FREQ_DONE] != 0;
     in.sync_valid[c] = v[CI_SYNC_VALID] != 0;
     in.hdr_sf_miss[c] = v[CI_HDR_SF_MISS] != 0;
+    in.hdr_shift[c] = static_cast<uint32_t>(v[CI_HDR_SHIFT]) & 3;
     in.sing_done[c] = v[CI_SING_DONE] != 0;
     in.sing_flag[c] = v[CI_SING_FLAG] != 0;
   }
@@ -683,7 +684,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("cmd" + p + ".orth", out.cmd[c].orth, v[CO_ORTH]);
     d.check("cmd" + p + ".apply_freq", out.cmd[c].apply_freq, v[CO_APPLY_FREQ]);
     if (out.cmd[c].apply_freq) d.check_u32("cmd" + p + ".freq", out.cmd[c].freq, v[CO_FREQ]);
-    d.check("cmd" + p + ".shift_row", 0, v[CO_SHIFT_ROW]);
+    d.check("cmd" + p + ".shift_row", out.cmd[c].shift_row, v[CO_SHIFT_ROW]);
     d.check("foe_req" + p, out.foe_req[c], v[CO_FOE_REQ]);
     d.check("sing_check" + p, out.sing_check[c], v[CO_SING_CHECK]);
     d.check("cnt" + p + ".lock_count", out.cnt[c].lock_count, v[CO_LOCK_COUNT]);

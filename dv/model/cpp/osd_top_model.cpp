@@ -127,6 +127,7 @@ void Top::step(const TopIn& in) {
     ci.freq_done[c] = uo.ctx[c].freq_done;
     ci.sync_valid[c] = ao.sync[c].valid;
     ci.hdr_sf_miss[c] = ao.hdr_sf_miss[c];
+    ci.hdr_shift[c] = static_cast<uint32_t>(ao.hdr_shift[c]) & 3;
     ci.sing_done[c] = ao.sing_done[c];
     ci.sing_flag[c] = ao.sing_flag[c];
   }
