@@ -454,9 +454,6 @@ class Lane:
             for k in range(3 if self.cfg.trk_taps == 3 else 1):
                 d = k - 1 if self.cfg.trk_taps == 3 else 0
                 grad[d + 1] = err @ np.conj(ext[:, np.array(picks) + 1 + d]).T
-            # The centre diagonal takes its gain against the reference, which
-            # leaves the output unbiased instead of at the least-squares gain.
-            grad[1, [0, 1], [0, 1]] = np.sum(err * np.conj(ref[:, picks]), axis=1)
             # The phase estimate owns the row phase, so the centre diagonal
             # stays real. An adapted diagonal phase drifts, and the engine,
             # whose references follow the tracker, turns the taps after it.
