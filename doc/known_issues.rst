@@ -102,13 +102,25 @@ numbering is a resolved entry.
        alone meets 400 MHz at the slow corner with +287 ps
        (``make synth-unit UNIT=osd_mimo``).
    * - 16
-     - On the impaired cases the RTL and the ``osd_ctx`` model were seen to
-       disagree on a row shift (``cmd.shift_row``) in SYNC, and
-       ``corner_pol_singular`` decides no whole superframe on either
-       subcarrier.
-     - The row shift was seen against the models before the chained model
-       was merged, and is not analysed on the merged design. The
-       singularity case is not analysed.
+     - ``corner_pol_singular`` fails against the C++ models. Both contexts
+       find a singularity and orthogonalize, and the ``osd_upd`` model still
+       mirrors the X row about the middle of the array. The ``osd_ctx`` model
+       never turns ``hdr_shift`` into ``cmd.shift_row``, which also parts the
+       chained model from the RTL on ``fxp_rot50k_after_dgd`` (a row shift on
+       both contexts). ``corner_slip_pilot``, ``fxp_dgd_quarter`` and
+       ``fxp_rot50k_pair`` issue no row shift.
+     - The orthogonalize rule mirrored about the middle of the array, which
+       at 7 and 11 taps put the Y row one symbol after the X row. The row
+       shift that followed left both rows two taps after the centre, and in
+       TRACK the timing loop then lost the frame (BER about 0.5). The rule
+       now mirrors about the centre tap (``osd_upd`` unit document, section
+       7.2), and the RTL and ``unit-osd_upd`` follow it. With the chained
+       model off (``+model=0``) and the ``osd_upd`` probe not failing the
+       run, the RTL decides four superframes of context 0 with no bit error
+       and three of context 1 at a BER below 1e-3, and ``corner_check``
+       passes. The test can pass once the two C++ models follow. The
+       floating-point receiver has the same mirror but finds no singularity
+       on this case at P = 4 with 7 taps, so it never orthogonalizes there.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
@@ -161,9 +173,9 @@ numbering is a resolved entry.
        frame sync, a singularity found, and an elastic-buffer error, each
        on context 0 at the top level (``make coverage``).
      - The top-level cases do not swap the polarizations, the singularity
-       case stops early (entry 16), and no case over- or underflows the
-       elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr`` cover each one
-       alone.
+       case stops early on its model mismatch (entry 16), and no case over-
+       or underflows the elastic buffer. ``unit-osd_acq`` and
+       ``unit-osd_tr`` cover each one alone.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,
