@@ -130,14 +130,6 @@ numbering is a resolved entry.
      - Other repeated modules are still built once per instance. ``osd_mimo``
        alone meets 400 MHz at the slow corner with +287 ps
        (``make synth-unit UNIT=osd_mimo``).
-   * - 16
-     - On the impaired cases the RTL and the ``osd_ctx`` model were seen to
-       disagree on a row shift (``cmd.shift_row``) in SYNC, and
-       ``corner_pol_singular`` decides no whole superframe on either
-       subcarrier.
-     - The row shift was seen against the models before the chained model
-       was merged, and is not analysed on the merged design. The
-       singularity case is not analysed.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
@@ -182,12 +174,13 @@ numbering is a resolved entry.
        this slow is also why the centroid cannot teach the loop a clock
        offset (entry 6).
    * - 25
-     - Two cover points of the plan are not hit: a singularity found and
-       an elastic-buffer error, each on context 0 at the top level
-       (``make coverage``).
-     - The singularity case stops early (entry 16), and no case over- or
-       underflows the elastic buffer. ``unit-osd_acq`` and ``unit-osd_tr``
-       cover each one alone.
+     - Up to two cover points of the plan are not hit: a singularity
+       found and an elastic-buffer error, each on context 0 at the top
+       level (``make coverage``, whose report lists each one hit or not).
+     - No case over- or underflows the elastic buffer. The singularity
+       case now runs to its end (``corner_pol_singular``), and whether it
+       hits its cover point was not known when this entry was written.
+       ``unit-osd_acq`` and ``unit-osd_tr`` cover each one alone.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,
