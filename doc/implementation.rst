@@ -95,79 +95,173 @@ The make targets and their variables are listed below. Results go to
 4 Results per unit
 ==================
 
-Each unit was synthesized alone at the default size (four subcarriers, P = 8,
-11 taps) with ``make synth-unit UNIT=<unit>`` and timed at 2,500 ps at the
-slow corner. The lane units (``osd_tr``, ``osd_mimo``, ``osd_demap``) and
+Each unit was synthesized alone at the default size (four subcarriers,
+P = 8, 11 taps, 16 slot cycles, lead 4) and timed at 2,500 ps at the slow
+corner. The lane units (``osd_tr``, ``osd_mimo``, ``osd_demap``) and
 ``osd_regs`` are the committed RTL, ``osd_ctx`` the committed RTL before its
 latest changes. ``osd_mimo`` was run with its slices kept as one module
 (``SYN_KEEP`` default) and the other units flattened. Cells are mapped
 standard cells, area is the cell area in square micrometres and slack is
-the worst setup slack over register data pins and outputs. The results are
-listed below.
+the worst setup slack over register data pins and outputs. Run time is the
+wall-clock time of Yosys and its peak resident memory, both from
+``yosys.time``. The results are listed below, each with the target that
+measured it.
 
 .. list-table:: Synthesis results at WC, 2,500 ps
    :header-rows: 1
 
    * - Unit
+     - Make target
      - Cells
      - Area
      - Flops
      - Worst slack (ps)
      - Yosys run time, peak memory
-   * - ``osd_tr``
-     - not finished
-     -
-     -
-     -
-     - 511,343 generic cells before mapping, mapping not finished after 60 min
    * - ``osd_mimo``
+     - ``make synth-unit UNIT=osd_mimo``
      - 1,140,729
      - 136,891
      - 42,076
      - +287.0
      - 28 min 27 s, 1,973 MB
-   * - ``osd_tr_interp`` (part of ``osd_tr``, ``SYN_ABC=fast``)
+   * - ``osd_tr_interp``
+     - ``make synth-unit UNIT=osd_tr_interp SYN_ABC=fast``
      - 192,411
      - 24,647
      - 11,822
      - +825.9
      - 9 min 45 s, 1,286 MB
    * - ``osd_demap``
+     - ``make synth-unit UNIT=osd_demap``
      - 91,857
      - 11,812
      - 7,114
      - +1,002.5
      - 13 min 54 s, 708 MB
    * - ``osd_ctx``
+     - ``make synth-unit UNIT=osd_ctx``
      - 9,238
      - 1,175
      - 1,134
      - +868.5
      - 1 min 11 s, 328 MB
    * - ``osd_regs``
+     - ``make synth-unit UNIT=osd_regs``
      - 8,972
      - 1,241
      - 1,578
      - +920.5
      - 0 min 49 s, 328 MB
-   * - ``osd_cpr``
-     - not run to the end
+   * - ``osd_tr``
+     - ``make synth-unit UNIT=osd_tr``
+     - not finished
      -
      -
-     -
-     -
+     - not timed
+     - stopped after 60 min in mapping, 511,343 generic cells
    * - ``osd_upd``
-     - not run to the end
+     - ``make synth-unit UNIT=osd_upd``
+     - not finished
      -
      -
-     -
-     -
+     - not timed
+     - stopped after 76 min 50 s in ABC, 7,070 MB
    * - ``osd_acq``
+     - ``make synth-unit UNIT=osd_acq``
+     - not finished
+     -
+     -
+     - not timed
+     - stopped after 32 min 21 s in ABC, 6,443 MB
+   * - ``osd_cpr``
+     - ``make synth-unit UNIT=osd_cpr``
      - not run
      -
      -
+     - not timed
      -
-     -
+
+``osd_cpr`` was not run and ``osd_tr`` was not run again, because the two
+runs above took the time that was available. Each run was started alone
+under ``taskset -c 4-7`` with a 12 GB limit on virtual memory and stopped
+by hand.
+
+4.1 Runs stopped in mapping
+---------------------------
+
+The ``osd_upd`` and ``osd_acq`` runs passed every generic step and flop
+mapping and were stopped in the ABC mapping, which held 1,981,148 and
+837,913 generic gates in one flat netlist. No cell count, area or path is
+known for either unit. The time of each step is listed below, read from the
+log while the runs went on, so the times are accurate to about five
+minutes.
+
+.. list-table:: Synthesis steps at the default size, time from the start
+   :header-rows: 1
+
+   * - Step
+     - ``osd_upd``
+     - ``osd_acq``
+   * - Elaboration of ``osd_top``, coarse generic synthesis, memory report
+     - 13 min
+     - 10 min
+   * - Fine generic synthesis up to ``techmap``
+     - 30 min
+     - 11 min
+   * - ``techmap``
+     - 35 min
+     - 13 min
+   * - Flop mapping (``dfflibmap``) and the optimization after it
+     - 70 min
+     - 24 min
+   * - ABC with the speed script, stopped
+     - 77 min
+     - 32 min
+   * - Peak memory of Yosys
+     - 7,070 MB
+     - 6,443 MB
+
+4.2 osd_upd contents
+--------------------
+
+The size comes from the arithmetic of one update per cycle and of the tap
+rotation, and from the capture RAM. The main contents are listed below,
+counted from the RTL.
+
+.. list-table:: osd_upd contents at the default size
+   :header-rows: 1
+
+   * - Part
+     - Count
+   * - 16 x 10 multipliers, output and gradient products
+     - 704
+   * - 16 x 16 multipliers, tap rotation (176), squares and error products (24)
+     - 200
+   * - 12 x 12 squares of the rounded taps
+     - 88
+   * - Capture RAM, 80 words of 880 bits, flops in this target
+     - 70,400 bits
+   * - Master taps, four contexts
+     - 8,448 flops
+   * - Sine and cosine tables, 256 x 16 each
+     - 22
+
+The capture RAM is a register file in layout (``OSD_RAM_MACRO``), but the
+synthesis scripts do not define that macro, so the RAM is built here from
+flops and a read multiplexer of 880 bits by 80 words.
+
+4.3 osd_acq tables
+------------------
+
+The memory report of ``osd_acq`` holds 11 read-only memories of 256 words
+by 32 bits (8,192 bits each), one per read of the twiddle table in
+``osd_acq_fft`` and ``osd_acq_sdf``. The generic synthesis turns each into
+logic, but the layout flow checks memories against its 4,096-bit limit
+before that step, so these tables must be split, narrowed or allowed for in
+the layout configuration before ``osd_acq`` goes to layout.
+
+4.4 osd_mimo by module
+----------------------
 
 The ``osd_mimo`` figures split into the top module and its 16 slices as
 listed below. The top module holds the tap banks, the sample history, the
@@ -222,6 +316,9 @@ is not buffered before placement, so this path is the first to check after
 layout. The reduced build times at +642.1 ps. STA of the default build took
 2 min 27 s and 4,113 MB.
 
+4.5 Worst paths
+---------------
+
 No setup path fails in the units that finished. The worst path of each is
 given below.
 
@@ -274,8 +371,13 @@ mapping of the generic synthesis (the ``techmap`` step before flop mapping
 and ABC), when its memory passed 11 GB, so it gives no cell counts or
 paths per unit. Every other repeated module (the symbol slices of
 ``osd_demap`` and the sums of ``osd_upd``, for example) is still mapped
-once per instance in this target. ``make synth SYN_STUBS="<units>"``
-links the full build from the unit netlists instead, and has not been run.
+once per instance in this target.
+
+``make synth SYN_STUBS="<units>"`` leaves the named units as black boxes
+and links their ``synth-unit`` netlists for timing. It has not been run,
+because it needs a netlist of every large unit and none exists for
+``osd_tr``, ``osd_upd`` or ``osd_cpr``. The full build therefore has no
+figure yet.
 
 6 Layout split
 ==============
@@ -286,5 +388,7 @@ The figures above decide the split for ``make pnr``. ``osd_mimo`` and
 layout at the reduced size (one subcarrier, P = 2, 7 taps) or alone.
 ``osd_mimo`` holds 1.14 million cells per lane at the default size, and one
 of its slices alone (70,000 cells) is above the limit too.
+``osd_upd`` reached ABC with about two million generic gates and is far
+above the limit as well.
 ``osd_demap`` at 92,000 cells is also above the limit at full size, while
 ``osd_ctx`` and ``osd_regs`` fit in one layout run together.
