@@ -39,26 +39,25 @@ numbering is a resolved entry.
        the DGD (entry 7) are the likely causes. Not analysed further.
    * - 3
      - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL with the
-       default registers: at 13.9 dB the implied SNR is 0.60 and 0.50 dB
+       default registers: at 13.9 dB the implied SNR is 0.88 and 0.78 dB
        below the channel on the two subcarriers (``ber_16qam``,
-       ``make test-top``). Two attempts have not met the target. The best
-       RTL figure, with ``trk_step`` 9, is 0.53 dB on both subcarriers.
-       ``llr_ber`` decides a zero LLR as bit 0. Counted as half an error,
-       the same runs give 0.88 and 0.78 dB, so the figure above is
-       flattered by that rule.
+       ``make test-top``). Two attempts have not met the target.
+       ``llr_ber`` counts a zero LLR as half an error. It used to decide a
+       zero LLR as bit 0, which gave 0.60 and 0.50 dB on the same streams
+       and flattered a receiver whose gain sits a little low.
      - The floating-point model alone is 0.50 to 0.61 dB from theory on
        these channels (entry 21). The second attempt, recorded in the
        ``osd_cpr`` unit document (section 4.5), tried the tracker step, a
        smaller side-tap step, the engine's DD step and a tracker centre
        gain adapted against the reference, which removes a gain bias of
-       about 0.955. The unbiased gain reached 0.22 dB on the model at P = 8
-       but 0.66 and 0.71 dB on the RTL under the zero-as-bit-0 rule,
-       because with the 16QAM LLR scale of 4.0 the inner-bit LLR is zero
-       for amplitudes of 241 to 271, which moves the effective threshold
-       to suit the biased gain. Under the half-error rule it was the best
-       setting (0.70 and 0.72 dB). Meeting the target looks to need the
-       unbiased gain together with a larger 16QAM LLR scale or a demapper
-       that never rounds to zero. None of the trial changes was kept.
+       about 0.955. With the zero LLR counted as half an error, the best
+       RTL setting was the unbiased gain with ``trk_step`` 9, at 0.70 and
+       0.72 dB, and it reached 0.22 dB on the model at P = 8. With the
+       16QAM LLR scale of 4.0 the inner-bit LLR is zero for amplitudes of
+       241 to 271, about 1.7% of the bits, so meeting the target looks to
+       need the unbiased gain together with a larger 16QAM LLR scale or a
+       demapper that never rounds to zero. None of the trial changes was
+       kept.
    * - 4
      - On the floating-point model CMA settles after about 976 updates,
        against the allowance of 800 (``test_allowances_at_14db``).

@@ -8,9 +8,11 @@ file, for every whole superframe on the LLR stream.
     python3 dv/tests/llr_ber.py --case-dir DIR --case ber_16qam \\
         --nsc 2 --p 4 --llr ber_16qam.llr
 
-The hard decision is the sign bit, so a negative LLR decides 1 and any
-other decides 0. A zero LLR therefore decides 0, which is right for half of
-the bits on average, and the count of zero LLRs is printed. Each LLR
+A negative LLR decides 1 and a positive one decides 0. A zero LLR carries
+no decision and counts as half an error, as a coin toss would. Deciding it
+as 0 instead moves the effective threshold of the inner 16QAM bits with
+the LLR scale, and flattered the figure of a receiver whose gain sits a
+little low. The count of zero LLRs is printed. Each LLR
 superframe is placed on the transmitted superframe whose payload bits it
 matches best. The implied SNR is the Es/N0 at which AWGN theory gives the
 measured BER, and the penalty is the channel SNR minus the implied SNR.
@@ -84,7 +86,7 @@ def main(argv=None):
         frame = sc["frame"]
         snr_db = float(sc["meta"]["snr_db"])
         mod = sc["mod"]
-        errors = 0
+        errors = 0.0
         bits = 0
         zeros = 0
         placed = []
@@ -101,7 +103,8 @@ def main(argv=None):
                 if sent is None:
                     continue
                 sent = sent[mask][:, :, :nb]
-                err = int(np.sum((got < 0) != (sent == 1)))
+                err = (float(np.sum(((got < 0) != (sent == 1)) & (got != 0)))
+                       + 0.5 * float(np.sum(got == 0)))
                 if best is None or err < best[0]:
                     best = (err, int(sf))
             if best is None or best[0] / got.size > ALIGN_BER:
@@ -121,7 +124,7 @@ def main(argv=None):
         implied = osd_theory.implied_snr_db(mod, max(ber, 1e-9))
         penalty = snr_db - implied
         print(f"BER ctx {c}: {mod} at {snr_db:.2f} dB, superframes {placed}, BER {ber:.4e} "
-              f"({errors} of {bits} bits, {zeros} zero LLRs), theory {theory:.4e}, "
+              f"({errors:.1f} of {bits} bits, {zeros} zero LLRs), theory {theory:.4e}, "
               f"implied SNR {implied:.2f} dB, penalty {penalty:.2f} dB, limit {args.limit} dB, "
               f"{'met' if penalty <= args.limit else 'MISSED'}")
         failed |= penalty > args.limit
