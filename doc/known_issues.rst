@@ -121,14 +121,20 @@ numbering is a resolved entry.
      - They are independent of the RTL only through the unit document. The
        C++ models of every unit, ``osd_regs`` included, are independent.
    * - 15
-     - The default build is not synthesized end to end. ``make synth``
-       with the MIMO slice built once passed elaboration and coarse
-       synthesis and was stopped in technology mapping after 59 minutes at
-       12 GB. ``osd_tr``, ``osd_cpr``, ``osd_upd`` and ``osd_acq`` are not
-       timed alone.
-     - Other repeated modules are still built once per instance. ``osd_mimo``
-       alone meets 400 MHz at the slow corner with +287 ps
-       (``make synth-unit UNIT=osd_mimo``).
+     - The default build is not synthesized end to end, and only
+       ``osd_mimo``, ``osd_demap``, ``osd_regs`` and ``osd_ctx`` are timed
+       alone. ``make synth`` with the MIMO slice built once was stopped in
+       technology mapping after 59 minutes at 12 GB. On a second attempt
+       ``make synth-unit UNIT=osd_upd`` and ``UNIT=osd_acq`` were stopped
+       in ABC after 77 and 32 minutes with 2.0 M and 0.84 M generic gates
+       (implementation document, section 4.1). ``osd_tr`` and ``osd_cpr``
+       are not timed.
+     - Run time of Yosys on units of this size on a shared machine.
+       ``synth-unit`` builds the engine's capture RAM from flops because it
+       does not define ``OSD_RAM_MACRO``. ``osd_acq`` reads its 256-entry
+       twiddle table in 11 places, each an 8,192-bit table, above the
+       layout flow's limit of 4,096 bits for a memory that is not a macro,
+       so the layout flow would refuse the unit as written.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
