@@ -127,15 +127,6 @@ numbering is a resolved entry.
        realizations of ``acq_four`` run with P = 2, which gets more engine
        rounds per symbol than P = 8.
      - More default-build seeds were left out to keep CI time down.
-   * - 23
-     - The sweep build with four subcarriers, P = 2, 9 taps and three-cycle
-       slots never reaches TRACK with the reset register values
-       (``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9``, ``make test-top``). Every
-       attempt ends in BACKOFF about 6,000 symbols after it enters CMA.
-     - The acquisition window of 64 rounds is 6,144 symbols there, shorter
-       than the superframe that the header search needs. The specification
-       must bound ``SLOT_CYCLES`` or scale the reset value of
-       ``ACQ_WINDOW`` with the build.
    * - 24
      - The phase margins of the timing loop's centroid path (71, 74 and 68
        degrees at the tracking and acquiring report rates) assume taps that
