@@ -203,9 +203,10 @@ package osd_pkg;
   // of the default build
   localparam int unsigned ACQ_SPAN_SYMBOLS = 131072;
 
-  function automatic logic [15:0] acq_window_reset(input osd_cfg_t cfg);
+  function automatic logic [15:0] acq_window_reset(input int unsigned slot_cycles,
+                                                   input int unsigned p);
     int unsigned round_symbols;
-    round_symbols = ROUND_SLOTS * cfg.slot_cycles * cfg.p;
+    round_symbols = ROUND_SLOTS * slot_cycles * p;
     return 16'((ACQ_SPAN_SYMBOLS + round_symbols - 1) / round_symbols);
   endfunction
 

@@ -83,7 +83,7 @@ module osd_regs
   localparam logic [4:0] CAP_RESET = 5'd8;
   localparam logic [7:0] BACKOFF_BASE_RESET = 8'd4;
   localparam logic [3:0] BACKOFF_LIMIT_RESET = 4'd6;
-  localparam logic [15:0] ACQ_WINDOW_RESET = acq_window_reset(CFG);
+  localparam logic [15:0] ACQ_WINDOW_RESET = acq_window_reset(CFG.slot_cycles, CFG.p);
   localparam logic [15:0] WATCHDOG_RESET = 16'd4096;
   localparam logic [15:0] FOE_LIMIT_RESET = 16'd2048;
   localparam logic [15:0] FOE_THRESH_RESET = 16'h0800;
