@@ -350,15 +350,57 @@ list.
        ``sof`` beat, so a closing beat and a cut status record follow a
        superframe that had already ended.
      - minor
-     - Open. The unit documents, the RTL and the model agree with each
-       other but not with the interface specification.
-     - ``resets``, ``corner`` (known issue 19)
+     - Fixed. ``osd_ctx`` shows a pending clear (``ctl.clear_pending``),
+       and ``osd_demap`` opens no superframe while it is high, so the
+       superframe being sent ends with its TLAST and the clear follows.
+     - ``unit-osd_ctx``, ``unit-osd_demap`` (next ``sof`` right after
+       TLAST, and after gaps), ``resets``, ``corner``
    * - 36
      - A build that meets the lead rule with short slots (four contexts,
        P = 2, three-cycle slots) cannot acquire with the reset register
        values, because the acquisition window of 64 rounds is shorter than
        a superframe.
      - minor
-     - Open. The specification must bound ``SLOT_CYCLES`` or scale the
-       reset value of ``ACQ_WINDOW`` with the build.
-     - ``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9`` (known issue 23)
+     - Fixed. The reset value of ``ACQ_WINDOW`` is
+       ``ceil(8192 / (SLOT_CYCLES * P))`` rounds, which spans the symbols
+       of 64 rounds of the default build.
+     - ``unit-osd_regs``, ``acq_n4_p2_t9``, ``acq_lone_n4_p2_t9``
+   * - 37
+     - After a singularity the orthogonalize command mirrored the X row
+       about the middle of the tap array. At 7, 11, 15 and 19 taps the
+       middle lies one tap after the centre, so the Y output came one
+       symbol late, the header search asked for a row shift, and both
+       rows ended two taps off centre and lost the frame in TRACK.
+     - serious
+     - The mirror is about the centre tap, and Y taps whose mirror lies
+       outside the row are zero (``osd_upd`` unit document).
+     - ``unit-osd_upd``, ``corner_pol_singular``
+   * - 38
+     - The chained model's ``osd_ctx`` never turned the header search's
+       row shift into ``cmd.shift_row``, and the probe compared that field
+       with zero, so every case with a row shift parted the model from
+       the RTL.
+     - minor
+     - The model copies ``hdr_shift`` in SYNC before frame lock, as the
+       ``osd_ctx`` unit document says, and the probe compares it.
+     - ``corner_pol_singular`` on the former orthogonalize rule (two row
+       shifts, no mismatch), ``fxp_rot50k_after_dgd``
+   * - 39
+     - The BER check decided a zero LLR as bit 0. With the 16QAM LLR
+       scale of 4.0 about 1.7% of the bits have a zero LLR, which moved
+       the effective decision threshold and flattered a receiver whose
+       gain sits a little low, by about 0.3 dB.
+     - minor
+     - A zero LLR counts as half an error.
+     - ``ber_16qam`` (known issue 3)
+   * - 40
+     - The second attempt at a DGD of T/2 showed that the tap centroid
+       cannot replace the Gardner error there: the taps follow a timing
+       step far too slowly, and the right taps at this DGD hold their
+       centroid off zero, so the integral path learns a false clock
+       offset.
+     - serious
+     - Not fixed after two attempts. The miss and the best figure of a
+       study with a 2x2 timing detector are listed.
+     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
+       ``corner_dgd_half`` (known issues 6 and 30)

@@ -207,8 +207,15 @@ The corner cases of the requirements and their tests are listed below.
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
        model), ``corner_edge_rs8``
    * - polarization singularity
-     - ``unit-osd_acq`` (check), ``make test-py`` (``pol_singular`` on the
-       model), ``corner_pol_singular`` (known issue)
+     - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
+       ``make test-py`` (``pol_singular`` on the model),
+       ``corner_pol_singular``
+   * - polarizations exchanged at the receiver
+     - ``corner_xy_swap``
+   * - DGD of T/2 at 0, 22.5 and 45 degrees and +100 and -100 ppm
+     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
+       ``acq_dgd_*`` (known issue 30), ``make test-py``
+       (``test_dgd_half_holds``)
    * - a slip on a pilot
      - ``unit-osd_cpr``, ``corner_slip_pilot``
    * - a gap that splits a phase-search window
@@ -333,15 +340,14 @@ The other new tests are listed below with their outcome.
      - 31 s
    * - ``corner``
      - 4, 2, 7
-     - known issue 19, every stream matches the chained model, and the
-       soft reset cuts a one-beat superframe
-     - 10 s
+     - pass, every stream matches the chained model, and the soft reset
+       ends the superframe being sent without opening the next
+     - 24 s
    * - ``resets``
      - 4, 2, 7
-     - known issue 19. The reset in an access phase and every check of
-       context 0 pass, and the soft resets of contexts 1 and 2 open and
-       cut a one-beat superframe
-     - 24 s
+     - pass, the reset in an access phase and every check of context 0
+       pass, and the soft resets of contexts 1 and 2 cut no superframe
+     - 38 s
    * - ``backoff``
      - 2, 4, 7
      - pass, five BACKOFF periods of 4, 8, 16, 16 and 16 rounds, each
