@@ -322,15 +322,23 @@ module osd_acq_foe
   // ---------------------------------------------------------------------------
   // FFT
   // ---------------------------------------------------------------------------
+  // The FFT reads its twiddles a cycle ahead at adv_q + en. This misses the
+  // restart from 0 after a grant and the hold after a lost service, but en is
+  // low in the cycle after either, so no advance uses the stale read.
+  logic [IDX_W-1:0] adv_ahead;
+
+  assign adv_ahead = adv_q + IDX_W'(en);
+
   osd_acq_fft #(
       .CFG  (CFG),
       .IDX_W(IDX_W)
   ) u_fft (
-      .clk (clk),
-      .en  (en),
-      .idx (adv_q - IDX_W'(IN_LAT)),
-      .din (fft_in_q),
-      .dout(fft_out)
+      .clk     (clk),
+      .en      (en),
+      .idx     (adv_q - IDX_W'(IN_LAT)),
+      .idx_next(adv_ahead - IDX_W'(IN_LAT)),
+      .din     (fft_in_q),
+      .dout    (fft_out)
   );
 
   // ---------------------------------------------------------------------------
@@ -620,6 +628,14 @@ module osd_acq_foe
   endproperty
   a_rsp_for_server :
   assert property (p_rsp_for_server);
+
+  property p_twiddle_ahead;
+    @(posedge clk) disable iff (!rst_n) en |-> adv_q == $past(
+        adv_ahead
+    );
+  endproperty
+  a_twiddle_ahead :
+  assert property (p_twiddle_ahead);
 
   for (genvar c = 0; c < NSC; c++) begin : g_ctx_sva
     property p_clear_wins;

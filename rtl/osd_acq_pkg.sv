@@ -101,4 +101,39 @@ package osd_acq_pkg;
     return result;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Twiddles from the quarter-circle table
+  // ---------------------------------------------------------------------------
+  function automatic cpx_t twiddle_base(input logic [5:0] offset);
+    return cpx_t'(osd_acq_twiddle_pkg::TWIDDLE_QUARTER[offset]);
+  endfunction
+
+  // Entry 64 q + r is entry r times (-j)^q. Table values lie within +-16384,
+  // so the negations cannot overflow.
+  function automatic cpx_t twiddle_turn(input cpx_t base, input logic [1:0] quadrant);
+    cpx_t result;
+    case (quadrant)
+      2'd0: begin
+        result = base;
+      end
+      2'd1: begin
+        result.re = base.im;
+        result.im = -base.re;
+      end
+      2'd2: begin
+        result.re = -base.re;
+        result.im = -base.im;
+      end
+      default: begin
+        result.re = -base.im;
+        result.im = base.re;
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic cpx_t twiddle_at(input logic [7:0] exponent);
+    return twiddle_turn(twiddle_base(exponent[5:0]), exponent[7:6]);
+  endfunction
+
 endpackage

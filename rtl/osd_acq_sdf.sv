@@ -12,6 +12,7 @@ module osd_acq_sdf
     input  logic             clk,
     input  logic             en,
     input  logic [IDX_W-1:0] idx,
+    input  logic [IDX_W-1:0] idx_next,
     input  cpx_t             din,
     output cpx_t             dout
 );
@@ -39,27 +40,39 @@ module osd_acq_sdf
     localparam int unsigned OFFSET = stage_offset(s);
 
     logic   [IDX_W-1:0] local_idx;
+    logic   [IDX_W-1:0] local_next;
     logic               second;
     logic   [      7:0] exponent;
+    cpx_t               base_q;
+    logic   [      1:0] quadrant_q;
     cpx_t               head;
     cpx_t               to_next;
     cpx_t               to_line;
     cpx_t               twiddle;
-    cpx_t               line_q    [SPAN];
+    cpx_t               line_q     [SPAN];
     cpx_t               data_q;
     cpx_t               twiddle_q;
     cprod_t             prod_q;
     cpx_t               out_q;
 
-    assign local_idx = idx - IDX_W'(OFFSET);
-    assign second    = local_idx[SPAN_LOG];
-    assign head      = line_q[0];
+    assign local_idx  = idx - IDX_W'(OFFSET);
+    assign local_next = idx_next - IDX_W'(OFFSET);
+    assign second     = local_idx[SPAN_LOG];
+    assign head       = line_q[0];
 
-    // Twiddle exponent of the difference leaving now
+    // Twiddle exponent of the difference leaving at the next advance
     always_comb begin
       logic [7:0] pos;
-      pos      = (SPAN == 1) ? 8'd0 : 8'(local_idx & IDX_W'(SPAN - 1));
+      pos      = (SPAN == 1) ? 8'd0 : 8'(local_next & IDX_W'(SPAN - 1));
       exponent = 8'((32'(pos) << s) * CFG.p);
+    end
+
+    // Quarter-circle entry, read a cycle ahead so that only the quadrant turn
+    // sits in front of twiddle_q. It loads in every cycle because the next
+    // advance can come in the next cycle.
+    always_ff @(posedge clk) begin
+      base_q     <= twiddle_base(exponent[5:0]);
+      quadrant_q <= exponent[7:6];
     end
 
     // Butterfly
@@ -67,11 +80,11 @@ module osd_acq_sdf
       if (second) begin
         to_next = half_sum(head, stage_in[s]);
         to_line = half_diff(head, stage_in[s]);
-        twiddle = osd_acq_twiddle_pkg::TWIDDLE[0];
+        twiddle = twiddle_at(8'd0);
       end else begin
         to_next = head;
         to_line = stage_in[s];
-        twiddle = osd_acq_twiddle_pkg::TWIDDLE[exponent];
+        twiddle = twiddle_turn(base_q, quadrant_q);
       end
     end
 
