@@ -523,6 +523,33 @@ acq_model model;
     run(3);
   endtask
 
+  // Quadrant turns of the quarter-circle table against the full circle
+  task automatic test_twiddle();
+    int mismatches;
+    $display("[%0d] twiddle table", cycle);
+    mismatches = 0;
+    for (int e = 0; e < 256; e++) begin
+      int                want_re;
+      int                want_im;
+      osd_acq_pkg::cpx_t got;
+      want_re = $rtoi($floor(16384.0 * $cos(6.283185307179586 * e / 256.0) + 0.5));
+      want_im = $rtoi($floor(-16384.0 * $sin(6.283185307179586 * e / 256.0) + 0.5));
+      got = osd_acq_pkg::twiddle_turn(osd_acq_pkg::twiddle_base(6'(e)), 2'(e >> 6));
+      if (int'(got.re) != want_re || int'(got.im) != want_im) begin
+        $display("ERROR: twiddle %0d is (%0d, %0d), full table (%0d, %0d)", e, got.re, got.im,
+                 want_re, want_im);
+        mismatches++;
+      end
+      got = osd_acq_pkg::twiddle_at(8'(e));
+      if (int'(got.re) != want_re || int'(got.im) != want_im) begin
+        $display("ERROR: twiddle_at %0d is (%0d, %0d), full table (%0d, %0d)", e, got.re, got.im,
+                 want_re, want_im);
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+  endtask
+
   task automatic test_sing();
     $display("[%0d] singularity check", cycle);
     glb_cfg.sing_thresh = 16'd6554;
@@ -593,6 +620,7 @@ acq_model model;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    test_twiddle();
     test_header();
     test_sing();
     test_foe();
