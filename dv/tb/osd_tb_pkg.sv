@@ -2039,6 +2039,48 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // foe_fail: a failed frequency estimate enters BACKOFF
+    // -------------------------------------------------------------------------
+    task test_foe_fail();
+      int              blocked = 0;
+      int              lock_count, lol_count, attempts, failures;
+      bit              foe_backoff = 1'b0;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned limit;
+      void'($value$plusargs("blocked_ctx=%d", blocked));
+
+      // no peak reaches a ratio of 256 over the mean of the bins with noise
+      apb.write(osd_regmap::FOE_THRESH, 32'hffff);
+      check_reg(osd_regmap::FOE_THRESH, 32'hffff, "FOE_THRESH");
+      enable_set(4'(1 << blocked), start_beats);
+      limit = vif.cycle + symbol_cycles(4 * 8192);
+      do begin
+        sample_state(blocked);
+        foreach (moves[blocked][i])
+          if (moves[blocked][i].from == LOCK_FOE && moves[blocked][i].to == LOCK_BACKOFF)
+            foe_backoff = 1'b1;
+      end while (!foe_backoff && vif.cycle < limit);
+      read_counts(blocked, lock_count, lol_count, attempts, failures);
+      $display("FOE_THRESH 0xffff: context %0d %s, FOE to BACKOFF seen %0d, %0d attempts, %0d failures",
+               blocked, seen_state[blocked].name(), foe_backoff, attempts, failures);
+      foreach (moves[blocked][i])
+        if (moves[blocked][i].to == LOCK_SYNC || moves[blocked][i].to == LOCK_TRACK)
+          osd_log::fail("foe_fail: the context left FOE for SYNC with every estimate failing");
+      if (!foe_backoff || failures == 0 || lock_count != 0)
+        osd_log::fail("foe_fail: no failed estimate followed by BACKOFF");
+
+      // the reset threshold: the next attempt acquires
+      apb.write(osd_regmap::FOE_THRESH, 32'h0800);
+      start_beats[blocked] = drv.beats[blocked];
+      wait_track(4'(1 << blocked), '0, start_beats, 65536, symbols);
+      if (symbols[blocked] < 0)
+        osd_log::fail($sformatf("foe_fail: context %0d not in TRACK after the threshold went back", blocked));
+      else
+        $display("FOE_THRESH 0x0800: context %0d in TRACK after %0d symbols", blocked, symbols[blocked]);
+    endtask
+
+    // -------------------------------------------------------------------------
     // lol_irq: the loss-of-lock interrupt, also with lol_count saturated
     // -------------------------------------------------------------------------
     task lose_lock(int c, int losses);
@@ -2134,6 +2176,7 @@ package osd_tb_pkg;
         "resets":            test_resets();
         "sync_thresh":       test_sync_thresh();
         "lol_irq":           test_lol_irq();
+        "foe_fail":          test_foe_fail();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);
