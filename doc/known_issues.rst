@@ -131,10 +131,11 @@ numbering is a resolved entry.
        are not timed.
      - Run time of Yosys on units of this size on a shared machine.
        ``synth-unit`` builds the engine's capture RAM from flops because it
-       does not define ``OSD_RAM_MACRO``. ``osd_acq`` reads its 256-entry
-       twiddle table in 11 places, each an 8,192-bit table, above the
-       layout flow's limit of 4,096 bits for a memory that is not a macro,
-       so the layout flow would refuse the unit as written.
+       does not define ``OSD_RAM_MACRO``. The twiddle tables of ``osd_acq``
+       were 8,192-bit tables, above the layout flow's limit of 4,096 bits
+       for a memory that is not a macro. They are now 2,048-bit quarter
+       tables turned by quadrant (``unit-osd_acq`` checks all 256 indices),
+       and no layout of ``osd_acq`` has been run.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
