@@ -1297,6 +1297,18 @@ package osd_tb_pkg;
       end
     endtask
 
+    // TRACK again within the lone target once a blocking setting is lifted
+    task reacquire(int c, string test, string setting);
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
+      if (symbols[c] < 0)
+        osd_log::fail($sformatf("%s: context %0d not in TRACK after %s", test, c, setting));
+      else
+        $display("%s: context %0d in TRACK after %0d symbols", setting, c, symbols[c]);
+    endtask
+
     // wait for APPLY to clear so that the next shadow write is accepted
     task wait_free(int c);
       wait_apply(c, 3 * sf_cycles() + 8192);
@@ -2030,12 +2042,7 @@ package osd_tb_pkg;
       wait_free(blocked);
       apb.write(osd_regmap::ctx(blocked, osd_regmap::SYNC_THRESH), 48);
       apb.write(osd_regmap::ctx(blocked, osd_regmap::APPLY), 32'h1);
-      start_beats[blocked] = drv.beats[blocked];
-      wait_track(4'(1 << blocked), '0, start_beats, 65536, symbols);
-      if (symbols[blocked] < 0)
-        osd_log::fail($sformatf("sync_thresh: context %0d not in TRACK after the threshold went to 48", blocked));
-      else
-        $display("SYNC_THRESH 48: context %0d in TRACK after %0d symbols", blocked, symbols[blocked]);
+      reacquire(blocked, "sync_thresh", "SYNC_THRESH 48");
     endtask
 
     // -------------------------------------------------------------------------
@@ -2072,12 +2079,7 @@ package osd_tb_pkg;
 
       // the reset threshold: the next attempt acquires
       apb.write(osd_regmap::FOE_THRESH, 32'h0800);
-      start_beats[blocked] = drv.beats[blocked];
-      wait_track(4'(1 << blocked), '0, start_beats, 65536, symbols);
-      if (symbols[blocked] < 0)
-        osd_log::fail($sformatf("foe_fail: context %0d not in TRACK after the threshold went back", blocked));
-      else
-        $display("FOE_THRESH 0x0800: context %0d in TRACK after %0d symbols", blocked, symbols[blocked]);
+      reacquire(blocked, "foe_fail", "FOE_THRESH 0x0800");
     endtask
 
     // -------------------------------------------------------------------------
