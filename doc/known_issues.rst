@@ -171,13 +171,10 @@ numbering is a resolved entry.
        this slow is also why the centroid cannot teach the loop a clock
        offset (entry 6).
    * - 25
-     - Up to two cover points of the plan are not hit: a singularity
-       found and an elastic-buffer error, each on context 0 at the top
-       level (``make coverage``, whose report lists each one hit or not).
-     - No case over- or underflows the elastic buffer. The singularity
-       case now runs to its end (``corner_pol_singular``), and whether it
-       hits its cover point was not known when this entry was written.
-       ``unit-osd_acq`` and ``unit-osd_tr`` cover each one alone.
+     - The cover point of an elastic-buffer error on context 0 at the top
+       level is not hit (``make coverage``).
+     - No top-level case over- or underflows the elastic buffer.
+       ``unit-osd_tr`` covers it alone.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,
