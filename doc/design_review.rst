@@ -325,11 +325,13 @@ list.
      - CI took about an hour on eight cores, so it would not land within
        its time limit on a two-core machine.
      - serious
-     - Partly fixed. Unit tests and mutants share one set of flags with
-       unoptimized C++, so mutant builds come mostly from a compiler cache,
-       and the slow-path files of the top-level builds are compiled
-       unoptimized.
-     - ``make ci`` timings in the README, section 4.2 (known issue 29)
+     - Fixed for the limit, not for the aim. Unit tests and mutants share
+       one set of flags with unoptimized C++, the slow-path files of the
+       top-level builds are compiled unoptimized, builds and tests share
+       one pool of job tokens, the equivalence proofs run outside CI and
+       one sweep build left the CI list. Two cores take about 85 minutes.
+     - ``make ci`` timed on two and six cores, README section 4.2 (known
+       issue 29)
    * - 33
      - After a closing beat the scoreboard took no model beat, so every
        later beat of that lane was compared one beat late.

@@ -193,12 +193,18 @@ numbering is a resolved entry.
      - The flow's library files do not state the polarity. No layout with
        macros has been run.
    * - 29
-     - CI takes about 77 minutes on six cores, against the aim of half an
-       hour on eight, and its time on two cores is not measured, so a
-       landing from a two-core machine may not fit the CI time limit.
-     - Compilation of the top-level builds is most of the time. The
-       slow-path files of those builds are now compiled unoptimized, which
-       halved the reduced build, but no whole run has been timed since.
+     - CI takes about 85 minutes on two cores and about 45 minutes on six,
+       against the aim of half an hour on eight. It fits the limit of 120
+       minutes with about 35 minutes to spare on two cores (README,
+       section 4.2).
+     - Compilation is most of the time: the default top-level build alone
+       takes about 18 minutes of one core, the other top-level builds 5 to
+       9 minutes each, and the mutant rows a unit build each. Two attempts
+       have cut it: the slow-path files are compiled unoptimized, builds
+       and tests share one pool of job tokens, the equivalence proofs left
+       CI, and one sweep build moved to ``make test-sweep``. Compiling the
+       top-level builds at ``-O0`` was tried on the reduced build: it
+       halved the build but made the runs ten times slower.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
        missed. Its tests put both principal states at 0, 22.5 and 45

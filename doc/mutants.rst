@@ -203,7 +203,12 @@ change and was killed by a new case of ``unit-osd_cpr`` (a second clear
 followed by QPSK windows of 32 symbols that reach back past it), whose
 outcome is the one listed. The times are the build and run wall-clock
 seconds of each row on a loaded machine with the compiler cache warm, or
-the proof time for an equivalent row.
+the proof time for an equivalent row. After the soft-reset, orthogonalize
+and twiddle-table changes, ``make mutants`` killed the same 27 rows and
+recorded the three proved rows as not run, and ``make mutants-equiv``
+proved M01, M10 and M13 again. Rows M22, M23 and M24 are found by their
+text eight lines lower in ``osd_acq_foe.sv``. The outcomes and times in the
+table are those of the earlier run.
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
