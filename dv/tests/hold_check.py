@@ -104,14 +104,7 @@ def main(argv=None):
         for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
-            best = None
-            for sf in np.unique(frame["sf"]):
-                sent = llr_ber.tx_bits(frame, sf, mod16)
-                if sent is None:
-                    continue
-                err = int(np.sum((got < 0) != (sent[mask][:, :, :nb] == 1)))
-                if best is None or err < best[0]:
-                    best = (err, int(sf))
+            best = llr_ber.place(got, mask, frame, mod16, zero_half=False)
             ber = best[0] / got.size if best else 1.0
             # the status record follows the superframe's last beat
             record = next((b for b in mine if b["cycle"] > cycle), None)

@@ -68,6 +68,31 @@ def tx_bits(frame, sf, mod16):
     return bits
 
 
+def bit_errors(got, sent, zero_half):
+    """Decided bits of the LLRs that differ from the sent ones.
+
+    With zero_half a zero LLR counts as half an error, else it decides 0.
+    """
+    wrong = (got < 0) != (sent == 1)
+    if not zero_half:
+        return int(np.sum(wrong))
+    return float(np.sum(wrong & (got != 0))) + 0.5 * float(np.sum(got == 0))
+
+
+def place(got, mask, frame, mod16, zero_half):
+    """(errors, superframe) of the sent superframe that the LLRs match best, or None."""
+    nb = got.shape[-1]
+    best = None
+    for sf in np.unique(frame["sf"]):
+        sent = tx_bits(frame, sf, mod16)
+        if sent is None:
+            continue
+        err = bit_errors(got, sent[mask][:, :, :nb], zero_half)
+        if best is None or err < best[0]:
+            best = (err, int(sf))
+    return best
+
+
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("llr",))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
@@ -97,16 +122,7 @@ def main(argv=None):
                 continue
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
-            best = None
-            for sf in np.unique(frame["sf"]):
-                sent = tx_bits(frame, sf, mod16)
-                if sent is None:
-                    continue
-                sent = sent[mask][:, :, :nb]
-                err = (float(np.sum(((got < 0) != (sent == 1)) & (got != 0)))
-                       + 0.5 * float(np.sum(got == 0)))
-                if best is None or err < best[0]:
-                    best = (err, int(sf))
+            best = place(got, mask, frame, mod16, zero_half=True)
             if best is None or best[0] / got.size > ALIGN_BER:
                 print(f"BER ERROR ctx {c}: superframe at cycle {cycle} matches no sent superframe")
                 failed = True
