@@ -22,6 +22,7 @@ import osd_float_rx as rx_model
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "tests"))
 import gen_cases  # noqa: E402
+import osd_dumps  # noqa: E402
 
 P = 8
 SF = osd_chan.SF_SYMBOLS
@@ -72,27 +73,13 @@ def held_superframes(rx, c, frame):
     near one half from there on.
     """
     lane = rx.lanes[c]
-    head = np.nonzero(frame["pos"] == 0)[0]
-    if not lane.framed or head.size == 0:
+    beats = osd_dumps.framed_beats(lane, frame)
+    if beats is None:
         return {}
-    nearest = head[np.argmin(np.abs(head - lane.frame_origin))]
-    if abs(nearest - lane.frame_origin) > 64:
-        return {}
-    delta = int(nearest - lane.frame_origin)
-    n_sym = frame["sf"].size
+    placed, broken = beats
     mod16 = lane.mod16
     sums = {}
-    broken = set()
-    for stream, out, track, framed in lane.out_sym:
-        m = stream + delta + np.arange(lane.p)
-        inside = (m >= 0) & (m < n_sym)
-        if not inside.any():
-            continue
-        m = m[inside]
-        z = out[:, inside]
-        if not (track and framed):
-            broken.update(int(s) for s in np.unique(frame["sf"][m]))
-            continue
+    for m, z in placed:
         kind = frame["kind"][m]
         codes = frame["codes"][:, m]
         for s in np.unique(frame["sf"][m]):

@@ -156,36 +156,50 @@ def run_float(subcarriers, p, ntaps, n_cycles=None, **overrides):
     return rx
 
 
-def float_sf_snr(rx, c, frame):
-    """Payload SNR per transmitted superframe held wholly in TRACK, as the demapper forms it.
+def framed_beats(lane, frame):
+    """Output beats of a floating-point lane placed on the sent frame.
 
-    The SNR is the decision-directed one of the status record: decided
-    energy over error energy of the payload symbols of both outputs.
+    A beat is placed by the frame origin that the header search found. The
+    result is the list of (symbol indices, outputs) of the beats that left
+    in TRACK and framed, and the set of sent superframes that any other beat
+    touched, or None when the lane never framed or its origin lies more than
+    64 symbols from a header.
     """
-    lane = rx.lanes[c]
-    if not lane.framed:
-        return {}
     head = np.nonzero(frame["pos"] == 0)[0]
-    if head.size == 0:
-        return {}
-    m_h = head[np.argmin(np.abs(head - lane.frame_origin))]
-    if abs(m_h - lane.frame_origin) > 64:
-        return {}
-    delta = int(m_h - lane.frame_origin)
+    if not lane.framed or head.size == 0:
+        return None
+    nearest = head[np.argmin(np.abs(head - lane.frame_origin))]
+    if abs(nearest - lane.frame_origin) > 64:
+        return None
+    delta = int(nearest - lane.frame_origin)
     n_sym = frame["sf"].size
-    sums = {}
+    placed = []
     broken = set()
     for stream, out, track, framed in lane.out_sym:
         m = stream + delta + np.arange(lane.p)
         inside = (m >= 0) & (m < n_sym)
         if not inside.any():
             continue
-        sfs = np.unique(frame["sf"][m[inside]])
         if not (track and framed):
-            broken.update(int(s) for s in sfs)
+            broken.update(int(s) for s in np.unique(frame["sf"][m[inside]]))
             continue
-        keep = inside.copy()
-        keep[inside] = frame["kind"][m[inside]] == osd_chan.KIND_PAYLOAD
+        placed.append((m[inside], out[:, inside]))
+    return placed, broken
+
+
+def float_sf_snr(rx, c, frame):
+    """Payload SNR per transmitted superframe held wholly in TRACK, as the demapper forms it.
+
+    The SNR is the decision-directed one of the status record: decided
+    energy over error energy of the payload symbols of both outputs.
+    """
+    beats = framed_beats(rx.lanes[c], frame)
+    if beats is None:
+        return {}
+    placed, broken = beats
+    sums = {}
+    for m, out in placed:
+        keep = frame["kind"][m] == osd_chan.KIND_PAYLOAD
         if not keep.any():
             continue
         z = out[:, keep]
