@@ -5,6 +5,7 @@ rtl/osd_cpr_trig_pkg.sv
 rtl/osd_demap_log_pkg.sv
 rtl/osd_acq_twiddle_pkg.sv
 rtl/osd_acq_pkg.sv
+rtl/osd_upd_pkg.sv
 rtl/osd_ram_1r1w.sv
 rtl/osd_rst_sync.sv
 rtl/osd_tr_nco.sv
@@ -25,7 +26,12 @@ rtl/osd_demap.sv
 rtl/osd_lane.sv
 rtl/osd_upd_sum.sv
 rtl/osd_upd_cap.sv
+rtl/osd_upd_out.sv
+rtl/osd_upd_err.sv
+rtl/osd_upd_lane.sv
 rtl/osd_upd_grad.sv
+rtl/osd_upd_rot.sv
+rtl/osd_upd_cmd.sv
 rtl/osd_upd_post.sv
 rtl/osd_upd.sv
 rtl/osd_acq_div.sv

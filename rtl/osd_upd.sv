@@ -4,6 +4,7 @@
 
 module osd_upd
   import osd_pkg::*;
+  import osd_upd_pkg::*;
 #(
     parameter osd_cfg_t CFG        = OSD_CFG_DEFAULT,
     parameter type      win_t      = logic,
@@ -39,18 +40,6 @@ module osd_upd
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  function automatic int unsigned tree_levels(input int unsigned terms_in);
-    int unsigned n;
-    int unsigned levels;
-    n      = terms_in;
-    levels = 0;
-    while (n > 1) begin
-      n      = (n + 3) / 4;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
   localparam int unsigned NSC = CFG.nsc;
   localparam int unsigned NTAPS = CFG.ntaps;
   localparam int unsigned SC = CFG.slot_cycles;
@@ -62,21 +51,13 @@ module osd_upd
   localparam int unsigned NS = tree_levels(NTAPS);
   localparam int unsigned LAND_LAT = 12 + NS;
   localparam int unsigned POST_DLY = SC + LAND_LAT;
-  localparam int unsigned ROT_W = 2 * 16;
   localparam int CENTRE = 2 * (NTAPS / 4);
-  // Mirror about the centre tap, not the array middle, so X and Y keep one delay
-  localparam int MIRROR = 2 * CENTRE;
   localparam int unsigned PAIR_LAT = MIMO_LAT + CPR_LAT + (15 + CFG.p - 1) / CFG.p;
 
-  localparam logic signed [MTAP_W-1:0] SPIKE = 24'sh400000;
-  localparam logic signed [MTAP_W-1:0] MTAP_MAX = 24'sh7fffff;
-  localparam logic signed [MTAP_W-1:0] MTAP_MIN = 24'sh800000;
 
   typedef osd_mtap_t [3:0][NTAPS-1:0] taps_t;
   typedef osd_smp_t [1:0][1:0][NTAPS-1:0] win_arr_t;
   typedef osd_sym_t [1:0][1:0] ref_arr_t;
-  typedef logic signed [15:0] trig_t;
-  typedef logic signed [ROT_W-1:0] rot_t;
 
   typedef struct packed {
     logic       init;
@@ -84,26 +65,6 @@ module osd_upd
     logic       freq;
     logic [1:0] shift_row;
   } pend_t;
-
-  // ---------------------------------------------------------------------------
-  // Rotation table
-  // ---------------------------------------------------------------------------
-  function automatic trig_t [255:0] trig_table(input bit sine);
-    trig_t [255:0] table_out;
-    real           angle;
-    for (int i = 0; i < 256; i++) begin
-      angle = 6.283185307179586 * real'(i) / 256.0;
-      if (sine) begin
-        table_out[i] = trig_t'($rtoi($floor(16384.0 * $sin(angle) + 0.5)));
-      end else begin
-        table_out[i] = trig_t'($rtoi($floor(16384.0 * $cos(angle) + 0.5)));
-      end
-    end
-    return table_out;
-  endfunction
-
-  localparam trig_t [255:0] COS_TABLE = trig_table(1'b0);
-  localparam trig_t [255:0] SIN_TABLE = trig_table(1'b1);
 
   // ---------------------------------------------------------------------------
   // Elaboration check of the pairing latency
@@ -295,12 +256,6 @@ module osd_upd
   logic  [  NCO_W-1:0]            rot_word_q[1:4];
   logic  [       15:0]            rot_dw_q;
   logic  [  NTAPS-1:0][      7:0] rot_idx_q;
-  trig_t [  NTAPS-1:0]            rot_cos_q;
-  trig_t [  NTAPS-1:0]            rot_sin_q;
-  rot_t  [        3:0][NTAPS-1:0] rot_rc_q;
-  rot_t  [        3:0][NTAPS-1:0] rot_is_q;
-  rot_t  [        3:0][NTAPS-1:0] rot_ic_q;
-  rot_t  [        3:0][NTAPS-1:0] rot_rs_q;
   taps_t                          rot_taps;
   logic  [MAX_NSC-1:0]            rot_done;
 
@@ -365,101 +320,55 @@ module osd_upd
     rot_dw_q <= 16'((pend_word_q[sched.now_ctx] - word_q[sched.now_ctx]) >> 16);
     for (int k = 0; k < NTAPS; k++) begin
       rot_idx_q[k] <= 8'((rot_dw_q * 16'(k - CENTRE) + 16'd128) >> 8);
-      rot_cos_q[k] <= COS_TABLE[rot_idx_q[k]];
-      rot_sin_q[k] <= SIN_TABLE[rot_idx_q[k]];
-    end
-    for (int unsigned f = 0; f < 4; f++) begin
-      for (int unsigned k = 0; k < NTAPS; k++) begin
-        trig_t tap_re;
-        trig_t tap_im;
-        tap_re = trig_t'(mtap[rot_ctx_q[3]][f][k].re >>> 8);
-        tap_im = trig_t'(mtap[rot_ctx_q[3]][f][k].im >>> 8);
-        rot_rc_q[f][k] <= tap_re * rot_cos_q[k];
-        rot_is_q[f][k] <= tap_im * rot_sin_q[k];
-        rot_ic_q[f][k] <= tap_im * rot_cos_q[k];
-        rot_rs_q[f][k] <= tap_re * rot_sin_q[k];
-      end
     end
   end
 
-  function automatic logic signed [MTAP_W-1:0] sat24(input logic signed [ROT_W+1:0] value);
-    if (value > (ROT_W + 2)'(MTAP_MAX)) begin
-      return MTAP_MAX;
-    end else if (value < (ROT_W + 2)'(MTAP_MIN)) begin
-      return MTAP_MIN;
-    end
-    return MTAP_W'(value);
-  endfunction
+  for (genvar k = 0; k < NTAPS; k++) begin : g_rot
+    osd_mtap_t [3:0] column;
+    osd_mtap_t [3:0] rotated;
 
-  always_comb begin
-    for (int unsigned f = 0; f < 4; f++) begin
-      for (int unsigned k = 0; k < NTAPS; k++) begin
-        rot_taps[f][k].re =
-            sat24(((ROT_W + 2)'(rot_rc_q[f][k]) + (ROT_W + 2)'(rot_is_q[f][k])) >>> 6);
-        rot_taps[f][k].im =
-            sat24(((ROT_W + 2)'(rot_ic_q[f][k]) - (ROT_W + 2)'(rot_rs_q[f][k])) >>> 6);
-      end
+    for (genvar f = 0; f < 4; f++) begin : g_filter
+      assign column[f]      = mtap[rot_ctx_q[3]][f][k];
+      assign rot_taps[f][k] = rotated[f];
     end
+
+    osd_upd_rot u_rot (
+        .clk    (clk),
+        .idx    (rot_idx_q[k]),
+        .taps   (column),
+        .rotated(rotated)
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Master taps, one register set per context
   // ---------------------------------------------------------------------------
-  function automatic logic signed [MTAP_W-1:0] neg24(input logic signed [MTAP_W-1:0] value);
-    return (value == MTAP_MIN) ? MTAP_MAX : -value;
-  endfunction
+  // One update lands per cycle, so its sum is formed once for all contexts
+  taps_t land_taps;
 
-  function automatic logic signed [MTAP_W-1:0] add24(input logic signed [MTAP_W-1:0] a,
-                                                     input logic signed [MTAP_W-1:0] b);
-    logic signed [MTAP_W:0] sum;
-    sum = (MTAP_W + 1)'(a) + (MTAP_W + 1)'(b);
-    if (sum > (MTAP_W + 1)'(MTAP_MAX)) begin
-      return MTAP_MAX;
-    end else if (sum < (MTAP_W + 1)'(MTAP_MIN)) begin
-      return MTAP_MIN;
+  always_comb begin
+    for (int unsigned f = 0; f < 4; f++) begin
+      for (int unsigned k = 0; k < NTAPS; k++) begin
+        land_taps[f][k].re = sat24_from(40'(mtap[land_ctx][f][k].re) + 40'(land_inc[f][k].re));
+        land_taps[f][k].im = sat24_from(40'(mtap[land_ctx][f][k].im) + 40'(land_inc[f][k].im));
+      end
     end
-    return MTAP_W'(sum);
-  endfunction
+  end
 
   for (genvar c = 0; c < MAX_NSC; c++) begin : g_ctx
     if (c < NSC) begin : g_taps
       taps_t tap_q;
       taps_t wired;
 
-      // Commands in their fixed order: init, orth, shift
-      always_comb begin
-        taps_t start;
-        taps_t orthed;
-        if (pend_q[c].init) begin
-          start = '0;
-          start[0][CENTRE].re = SPIKE;
-          start[3][CENTRE].re = SPIKE;
-        end else begin
-          start = tap_q;
-        end
-        orthed = start;
-        if (pend_q[c].orth) begin
-          orthed[2] = '0;
-          orthed[3] = '0;
-          for (int k = 0; k <= MIRROR; k++) begin
-            orthed[2][k].re = neg24(start[1][MIRROR-k].re);
-            orthed[2][k].im = start[1][MIRROR-k].im;
-            orthed[3][k].re = start[0][MIRROR-k].re;
-            orthed[3][k].im = neg24(start[0][MIRROR-k].im);
-          end
-        end
-        wired = orthed;
-        for (int unsigned row = 0; row < 2; row++) begin
-          if (pend_q[c].shift_row[row]) begin
-            for (int unsigned part = 0; part < 2; part++) begin
-              wired[2*row+part] = '0;
-              for (int k = 2; k < NTAPS; k++) begin
-                wired[2*row+part][k] = orthed[2*row+part][k-2];
-              end
-            end
-          end
-        end
-      end
+      osd_upd_cmd #(
+          .CFG(CFG)
+      ) u_cmd (
+          .init     (pend_q[c].init),
+          .orth     (pend_q[c].orth),
+          .shift_row(pend_q[c].shift_row),
+          .taps     (tap_q),
+          .result   (wired)
+      );
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -471,12 +380,7 @@ module osd_upd
         end else if (rot_done[c]) begin
           tap_q <= rot_taps;
         end else if (land_we[c]) begin
-          for (int unsigned f = 0; f < 4; f++) begin
-            for (int unsigned k = 0; k < NTAPS; k++) begin
-              tap_q[f][k].re <= add24(tap_q[f][k].re, land_inc[f][k].re);
-              tap_q[f][k].im <= add24(tap_q[f][k].im, land_inc[f][k].im);
-            end
-          end
+          tap_q <= land_taps;
         end
       end
 

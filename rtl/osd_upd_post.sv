@@ -4,6 +4,7 @@
 
 module osd_upd_post
   import osd_pkg::*;
+  import osd_upd_pkg::*;
 #(
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
@@ -35,18 +36,6 @@ module osd_upd_post
   // ---------------------------------------------------------------------------
   // Sizes and stages
   // ---------------------------------------------------------------------------
-  function automatic int unsigned tree_levels(input int unsigned terms_in);
-    int unsigned n;
-    int unsigned levels;
-    n      = terms_in;
-    levels = 0;
-    while (n > 1) begin
-      n      = (n + 3) / 4;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
   localparam int unsigned NTAPS = CFG.ntaps;
   localparam int unsigned NS = tree_levels(NTAPS);
   localparam int CENTRE = 2 * (NTAPS / 4);
@@ -160,7 +149,6 @@ module osd_upd_post
     end
 
     osd_upd_sum #(
-        .CFG   (CFG),
         .TERMS (NTAPS),
         .TERM_W(TAP_W),
         .SUM_W (DCS_W)
@@ -171,7 +159,6 @@ module osd_upd_post
     );
 
     osd_upd_sum #(
-        .CFG   (CFG),
         .TERMS (NTAPS),
         .TERM_W(TAP_W),
         .SUM_W (DCS_W)
@@ -202,7 +189,6 @@ module osd_upd_post
 
   for (genvar k = 0; k < NTAPS; k++) begin : g_acc
     osd_upd_sum #(
-        .CFG   (CFG),
         .TERMS (8),
         .TERM_W(SQ_W),
         .SUM_W (ACC_W)
@@ -228,7 +214,6 @@ module osd_upd_post
   asum_t total;
 
   osd_upd_sum #(
-      .CFG   (CFG),
       .TERMS (NTAPS),
       .TERM_W(MOM_W),
       .SUM_W (MSUM_W)
@@ -239,7 +224,6 @@ module osd_upd_post
   );
 
   osd_upd_sum #(
-      .CFG   (CFG),
       .TERMS (NTAPS),
       .TERM_W(ACC_W),
       .SUM_W (ASUM_W)

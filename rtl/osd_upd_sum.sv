@@ -3,12 +3,8 @@
 // =============================================================================
 
 module osd_upd_sum
-  import osd_pkg::*;
+  import osd_upd_pkg::*;
 #(
-    // Kept for the common parameter set, the tree is sized by TERMS
-    /* verilator lint_off UNUSEDPARAM */
-    parameter osd_cfg_t    CFG   = OSD_CFG_DEFAULT,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned TERMS = 4,
     parameter int unsigned TERM_W  = 16,
     parameter int unsigned SUM_W = 20
@@ -29,18 +25,6 @@ module osd_upd_sum
       n = (n + 3) / 4;
     end
     return n;
-  endfunction
-
-  function automatic int unsigned tree_levels(input int unsigned terms_in);
-    int unsigned n;
-    int unsigned levels;
-    n      = terms_in;
-    levels = 0;
-    while (n > 1) begin
-      n      = (n + 3) / 4;
-      levels = levels + 1;
-    end
-    return levels;
   endfunction
 
   localparam int unsigned LEVELS = tree_levels(TERMS);

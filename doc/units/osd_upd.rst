@@ -27,19 +27,49 @@ The unit is built from the modules listed below.
    :header-rows: 1
 
    * - Module
+     - Instances
      - Function
    * - ``osd_upd``
+     - 1
      - slot issue, master taps, commands, reports
+   * - ``osd_upd_cmd``
+     - ``NSC``
+     - tap commands of one context (section 7.2)
+   * - ``osd_upd_rot``
+     - ``N``
+     - apply-frequency rotation of one tap index (section 7.4)
    * - ``osd_upd_cap``
+     - 1
      - capture buffer tags, pairing, window RAM
    * - ``osd_ram_1r1w``
+     - 1
      - window RAM of the capture buffer (section 4.5)
    * - ``osd_upd_grad``
-     - output, error and gradient pipeline of one update
+     - 1
+     - update pipeline, stage control and error energy
+   * - ``osd_upd_out``
+     - 4
+     - output ``y`` of one pick and output (section 6.1)
+   * - ``osd_upd_err``
+     - 4
+     - error of one pick and output (section 6.2)
+   * - ``osd_upd_lane``
+     - 4
+     - gradient and step of one filter (section 6.3)
    * - ``osd_upd_post``
+     - 1
      - post-slot rounding, tap sums, energy centroid and divider
    * - ``osd_upd_sum``
+     - 2 in each ``osd_upd_out``, ``N + 10`` in ``osd_upd_post``
      - pipelined adder tree, four terms per stage
+   * - ``osd_upd_pkg``
+     - package
+     - formats, saturation and adder-tree depth
+
+Every instance of ``osd_upd_cmd``, ``osd_upd_rot``, ``osd_upd_out``,
+``osd_upd_err`` and ``osd_upd_lane`` has the same parameters, so synthesis
+can build each of them once. The sum of a landing update and the master
+taps is formed once for the landing context, not per context.
 
 In this document ``N`` is ``CFG.ntaps``, ``SC`` is ``CFG.slot_cycles``,
 ``NS = ceil(log4(N))`` (2 for ``N`` up to 15, 3 for 17 to 21) and ``C`` is

@@ -1,0 +1,78 @@
+// =============================================================================
+// osd_upd_lane.sv : gradient and tap increment of one filter
+// =============================================================================
+
+module osd_upd_lane
+  import osd_pkg::*;
+  import osd_upd_pkg::*;
+#(
+    parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
+) (
+    input logic clk,
+
+    // Error of the filter output and window of the filter input, [pick]
+    input cg_t      [1:0]                err,
+    input osd_smp_t [1:0][CFG.ntaps-1:0] win,
+
+    // Step of stage S_GSUM
+    input logic [4:0] step,
+
+    output osd_mtap_t [CFG.ntaps-1:0] inc
+);
+
+  localparam int unsigned NTAPS = CFG.ntaps;
+  localparam int unsigned GRAD_W = PROD_W + 2;
+
+  typedef logic signed [GRAD_W-1:0] grad_t;
+
+  // ---------------------------------------------------------------------------
+  // Products e times conj(x), [pick][tap]
+  // ---------------------------------------------------------------------------
+  prod_t [1:0][NTAPS-1:0] gp_rr_q;
+  prod_t [1:0][NTAPS-1:0] gp_ii_q;
+  prod_t [1:0][NTAPS-1:0] gp_ir_q;
+  prod_t [1:0][NTAPS-1:0] gp_ri_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < 2; q++) begin
+      for (int unsigned k = 0; k < NTAPS; k++) begin
+        gp_rr_q[q][k] <= err[q].re * win[q][k].re;
+        gp_ii_q[q][k] <= err[q].im * win[q][k].im;
+        gp_ir_q[q][k] <= err[q].im * win[q][k].re;
+        gp_ri_q[q][k] <= err[q].re * win[q][k].im;
+      end
+    end
+  end
+
+  // Sum of both picks
+  grad_t [NTAPS-1:0] grad_re_q;
+  grad_t [NTAPS-1:0] grad_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      grad_re_q[k] <= (GRAD_W'(gp_rr_q[0][k]) + GRAD_W'(gp_ii_q[0][k]))
+                    + (GRAD_W'(gp_rr_q[1][k]) + GRAD_W'(gp_ii_q[1][k]));
+      grad_im_q[k] <= (GRAD_W'(gp_ir_q[0][k]) - GRAD_W'(gp_ri_q[0][k]))
+                    + (GRAD_W'(gp_ir_q[1][k]) - GRAD_W'(gp_ri_q[1][k]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step shift with rounding
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [MTAP_W-1:0] step_part(input grad_t grad, input logic [4:0] shift);
+    logic signed [39:0] wide;
+    logic signed [39:0] half;
+    wide = 40'(grad);
+    half = (shift == 5'd0) ? 40'sd0 : (40'sd1 <<< (shift - 5'd1));
+    return sat24_from((wide + half) >>> shift);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      inc[k].re <= step_part(grad_re_q[k], step);
+      inc[k].im <= step_part(grad_im_q[k], step);
+    end
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// =============================================================================
+// osd_upd_out.sv : equalizer output of one pick and polarization
+// =============================================================================
+
+module osd_upd_out
+  import osd_pkg::*;
+  import osd_upd_pkg::*;
+#(
+    parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
+) (
+    input logic clk,
+
+    // Product taps of the two filters of this output, [input][tap]
+    input cg_t [1:0][CFG.ntaps-1:0] tap,
+
+    // Window of the pick from the capture RAM, [input][tap]
+    input osd_smp_t [1:0][CFG.ntaps-1:0] win,
+
+    output cg_t y
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NTAPS = CFG.ntaps;
+  localparam int unsigned NS = tree_levels(NTAPS);
+  localparam int unsigned TERM_W = PROD_W + 2;
+  localparam int unsigned SUM_W = TERM_W + 2 * NS;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // ---------------------------------------------------------------------------
+  // Products, [tap][input]
+  // ---------------------------------------------------------------------------
+  prod_t [NTAPS-1:0][1:0] p_rr_q;
+  prod_t [NTAPS-1:0][1:0] p_ii_q;
+  prod_t [NTAPS-1:0][1:0] p_ri_q;
+  prod_t [NTAPS-1:0][1:0] p_ir_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        p_rr_q[k][i] <= tap[i][k].re * win[i][k].re;
+        p_ii_q[k][i] <= tap[i][k].im * win[i][k].im;
+        p_ri_q[k][i] <= tap[i][k].re * win[i][k].im;
+        p_ir_q[k][i] <= tap[i][k].im * win[i][k].re;
+      end
+    end
+  end
+
+  // Complex products of both inputs of one tap, [part][tap]
+  term_t [1:0][NTAPS-1:0] term_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      term_q[0][k] <= (TERM_W'(p_rr_q[k][0]) - TERM_W'(p_ii_q[k][0]))
+                    + (TERM_W'(p_rr_q[k][1]) - TERM_W'(p_ii_q[k][1]));
+      term_q[1][k] <= (TERM_W'(p_ri_q[k][0]) + TERM_W'(p_ir_q[k][0]))
+                    + (TERM_W'(p_ri_q[k][1]) + TERM_W'(p_ir_q[k][1]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap sums and rounding
+  // ---------------------------------------------------------------------------
+  sum_t [1:0] out_sum;
+
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    osd_upd_sum #(
+        .TERMS (NTAPS),
+        .TERM_W(TERM_W),
+        .SUM_W (SUM_W)
+    ) u_sum (
+        .clk  (clk),
+        .terms(term_q[part]),
+        .sum  (out_sum[part])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    y.re <= sat16_from(40'(out_sum[0] >>> 8));
+    y.im <= sat16_from(40'(out_sum[1] >>> 8));
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+// =============================================================================
+// osd_upd_rot.sv : frequency-step rotation of one tap index
+// =============================================================================
+
+module osd_upd_rot
+  import osd_pkg::*;
+  import osd_upd_pkg::*;
+(
+    input logic clk,
+
+    // Table index of the tap, registered in T + 1
+    input logic [7:0] idx,
+
+    // Taps of the four filters visible in T + 3
+    input osd_mtap_t [3:0] taps,
+
+    // Rotated taps, written at the end of T + 4
+    output osd_mtap_t [3:0] rotated
+);
+
+  localparam int unsigned ROT_W = 2 * 16;
+
+  typedef logic signed [15:0] trig_t;
+  typedef logic signed [ROT_W-1:0] rot_t;
+
+  // ---------------------------------------------------------------------------
+  // Rotation table
+  // ---------------------------------------------------------------------------
+  function automatic trig_t [255:0] trig_table(input bit sine);
+    trig_t [255:0] table_out;
+    real           angle;
+    for (int i = 0; i < 256; i++) begin
+      angle = 6.283185307179586 * real'(i) / 256.0;
+      if (sine) begin
+        table_out[i] = trig_t'($rtoi($floor(16384.0 * $sin(angle) + 0.5)));
+      end else begin
+        table_out[i] = trig_t'($rtoi($floor(16384.0 * $cos(angle) + 0.5)));
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam trig_t [255:0] COS_TABLE = trig_table(1'b0);
+  localparam trig_t [255:0] SIN_TABLE = trig_table(1'b1);
+
+  // ---------------------------------------------------------------------------
+  // Table read and products
+  // ---------------------------------------------------------------------------
+  trig_t       cos_q;
+  trig_t       sin_q;
+  rot_t  [3:0] rc_q;
+  rot_t  [3:0] is_q;
+  rot_t  [3:0] ic_q;
+  rot_t  [3:0] rs_q;
+
+  always_ff @(posedge clk) begin
+    cos_q <= COS_TABLE[idx];
+    sin_q <= SIN_TABLE[idx];
+    for (int unsigned f = 0; f < 4; f++) begin
+      trig_t tap_re;
+      trig_t tap_im;
+      tap_re = trig_t'(taps[f].re >>> 8);
+      tap_im = trig_t'(taps[f].im >>> 8);
+      rc_q[f] <= tap_re * cos_q;
+      is_q[f] <= tap_im * sin_q;
+      ic_q[f] <= tap_im * cos_q;
+      rs_q[f] <= tap_re * sin_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sums and saturation
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned f = 0; f < 4; f++) begin
+      rotated[f].re = sat24_from((40'(rc_q[f]) + 40'(is_q[f])) >>> 6);
+      rotated[f].im = sat24_from((40'(ic_q[f]) - 40'(rs_q[f])) >>> 6);
+    end
+  end
+
+endmodule
