@@ -35,9 +35,12 @@ rtl/osd_upd_cmd.sv
 rtl/osd_upd_post.sv
 rtl/osd_upd.sv
 rtl/osd_acq_div.sv
+rtl/osd_acq_cmul.sv
 rtl/osd_acq_sdf.sv
 rtl/osd_acq_fft.sv
+rtl/osd_acq_corr.sv
 rtl/osd_acq_hdr.sv
+rtl/osd_acq_quad.sv
 rtl/osd_acq_foe.sv
 rtl/osd_acq_sing.sv
 rtl/osd_acq.sv

@@ -45,79 +45,96 @@ module osd_acq_fft
   // ---------------------------------------------------------------------------
   // Twiddle between the column and row transforms
   // ---------------------------------------------------------------------------
-  logic   [IDX_W-1:0]      col_next;
-  logic   [      7:0]      col_bin;
-  cpx_t   [    P-1:0]      mid_base_q;
-  logic   [    P-1:0][7:0] mid_exponent;
-  logic   [    P-1:0][1:0] mid_quadrant_q;
-  cpx_t   [    P-1:0]      mid_data_q;
-  cpx_t   [    P-1:0]      mid_tw_q;
-  cprod_t [    P-1:0]      mid_prod_q;
-  cpx_t   [    P-1:0]      row_in         [P_LOG+1];
+  logic [IDX_W-1:0] col_next;
+  logic [      7:0] col_bin;
+  cpx_t [    P-1:0] row_in   [P_LOG+1];
 
   // Column bin at the next advance
   assign col_next = idx_next - IDX_W'(COL_LAT);
   assign col_bin  = bitrev(8'(col_next & IDX_W'(POINTS - 1)), COL_STAGES);
 
-  always_comb begin
-    for (int i = 0; i < P; i++) begin
-      mid_exponent[i] = 8'(i * col_bin);
-    end
-  end
+  for (genvar i = 0; i < P; i++) begin : g_mid
+    cpx_t data_q;
 
-  // Quarter-circle entries, read a cycle ahead like those of the columns
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < P; i++) begin
-      mid_base_q[i]     <= twiddle_base(mid_exponent[i][5:0]);
-      mid_quadrant_q[i] <= mid_exponent[i][7:6];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      for (int i = 0; i < P; i++) begin
-        mid_data_q[i] <= col_out[i];
-        mid_tw_q[i]   <= twiddle_turn(mid_base_q[i], mid_quadrant_q[i]);
-        mid_prod_q[i] <= cmul_products(mid_data_q[i], mid_tw_q[i]);
-        row_in[0][i]  <= cmul_round(mid_prod_q[i]);
+    always_ff @(posedge clk) begin
+      if (en) begin
+        data_q <= col_out[i];
       end
+    end
+
+    // Column 0 is turned by exponent 0 at every bin
+    if (i == 0) begin : g_pass
+      cpx_t hold_q;
+      cpx_t out_q;
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          hold_q <= data_q;
+          out_q  <= hold_q;
+        end
+      end
+
+      assign row_in[0][i] = out_q;
+    end else begin : g_mul
+      osd_acq_cmul u_cmul (
+          .clk     (clk),
+          .en      (en),
+          .exponent(8'(i * col_bin)),
+          .unit    (1'b0),
+          .data    (data_q),
+          .product (row_in[0][i])
+      );
     end
   end
 
   // ---------------------------------------------------------------------------
   // Row transform across the columns
   // ---------------------------------------------------------------------------
+  // Twiddles of the row stages are constants, and those that are a power of
+  // -j are turned without a multiplier.
   for (genvar s = 0; s < P_LOG; s++) begin : g_row
     localparam int unsigned SPAN = P >> (s + 1);
 
-    cpx_t   [P-1:0] bf;
-    cpx_t   [P-1:0] tw;
-    cpx_t   [P-1:0] data_q;
-    cpx_t   [P-1:0] tw_q;
-    cprod_t [P-1:0] prod_q;
+    for (genvar j = 0; j < P; j++) begin : g_lane
+      localparam int unsigned POS = j % (2 * SPAN);
+      localparam int unsigned EXPONENT = (POS < SPAN) ? 0 : ((((POS - SPAN) << s) * POINTS) % 256);
 
-    always_comb begin
-      for (int j = 0; j < P; j++) begin
-        int unsigned pos;
-        pos = j % (2 * SPAN);
-        if (pos < SPAN) begin
-          bf[j] = half_sum(row_in[s][j], row_in[s][j+SPAN]);
-          tw[j] = twiddle_at(8'd0);
-        end else begin
-          bf[j] = half_diff(row_in[s][j-SPAN], row_in[s][j]);
-          tw[j] = twiddle_at(8'(((pos - SPAN) << s) * POINTS));
+      cpx_t bf;
+      cpx_t data_q;
+
+      if (POS < SPAN) begin : g_sum
+        assign bf = half_sum(row_in[s][j], row_in[s][j+SPAN]);
+      end else begin : g_diff
+        assign bf = half_diff(row_in[s][j-SPAN], row_in[s][j]);
+      end
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          data_q <= bf;
         end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      if (en) begin
-        data_q <= bf;
-        tw_q   <= tw;
-        for (int j = 0; j < P; j++) begin
-          prod_q[j]      <= cmul_products(data_q[j], tw_q[j]);
-          row_in[s+1][j] <= cmul_round(prod_q[j]);
+      if (EXPONENT % 64 == 0) begin : g_turn
+        cpx_t turned_q;
+        cpx_t out_q;
+
+        always_ff @(posedge clk) begin
+          if (en) begin
+            turned_q <= cmul_turn(data_q, 2'(EXPONENT / 64));
+            out_q    <= turned_q;
+          end
         end
+
+        assign row_in[s+1][j] = out_q;
+      end else begin : g_mul
+        osd_acq_cmul u_cmul (
+            .clk     (clk),
+            .en      (en),
+            .exponent(8'(EXPONENT)),
+            .unit    (1'b0),
+            .data    (data_q),
+            .product (row_in[s+1][j])
+        );
       end
     end
   end

@@ -290,33 +290,23 @@ module osd_acq_foe
   // ---------------------------------------------------------------------------
   // Fourth power, advancing with the FFT
   // ---------------------------------------------------------------------------
-  osd_sym_t    [      P-1:0] sym_q;
-  logic signed [2*SYM_W-1:0] sq_aa_q  [P];
-  logic signed [2*SYM_W-1:0] sq_bb_q  [P];
-  logic signed [2*SYM_W-1:0] sq_ab_q  [P];
-  cpx_t        [      P-1:0] sq_q;
-  logic signed [2*FFT_W-1:0] qd_rr_q  [P];
-  logic signed [2*FFT_W-1:0] qd_ii_q  [P];
-  logic signed [2*FFT_W-1:0] qd_ri_q  [P];
-  cpx_t        [      P-1:0] fft_in_q;
-  cpx_t        [      P-1:0] fft_out;
+  osd_sym_t [P-1:0] sym_q;
+  cpx_t     [P-1:0] fft_in_q;
+  cpx_t     [P-1:0] fft_out;
 
   always_ff @(posedge clk) begin
     if (en) begin
       sym_q <= beat_x_q;
-      for (int i = 0; i < P; i++) begin
-        sq_aa_q[i]    <= sym_q[i].re * sym_q[i].re;
-        sq_bb_q[i]    <= sym_q[i].im * sym_q[i].im;
-        sq_ab_q[i]    <= sym_q[i].re * sym_q[i].im;
-        sq_q[i].re    <= sat16((40'(sq_aa_q[i]) - 40'(sq_bb_q[i]) + 40'sd128) >>> 8);
-        sq_q[i].im    <= sat16((40'(sq_ab_q[i]) + 40'sd64) >>> 7);
-        qd_rr_q[i]    <= sq_q[i].re * sq_q[i].re;
-        qd_ii_q[i]    <= sq_q[i].im * sq_q[i].im;
-        qd_ri_q[i]    <= sq_q[i].re * sq_q[i].im;
-        fft_in_q[i].re <= sat16((40'(qd_rr_q[i]) - 40'(qd_ii_q[i]) + 40'sd64) >>> 7);
-        fft_in_q[i].im <= sat16((40'(qd_ri_q[i]) + 40'sd32) >>> 6);
-      end
     end
+  end
+
+  for (genvar i = 0; i < P; i++) begin : g_quad
+    osd_acq_quad u_quad (
+        .clk (clk),
+        .en  (en),
+        .sym (sym_q[i]),
+        .quad(fft_in_q[i])
+    );
   end
 
   // ---------------------------------------------------------------------------

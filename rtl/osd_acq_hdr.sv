@@ -32,7 +32,6 @@ module osd_acq_hdr
   localparam int unsigned HDR_LEN = osd_frame_pkg::HDR_SYMBOLS;
   localparam int unsigned WIN_LEN = HDR_LEN + 1 + P;
   localparam int unsigned NUM_STARTS = P + 2;
-  localparam int unsigned GROUPS = HDR_LEN / 8;
   localparam int unsigned HDR_BEATS = HDR_LEN / P;
   localparam int unsigned FILL_BEATS = HDR_BEATS + 2;
   localparam int unsigned SF_BEATS = SF_SYMBOLS / P;
@@ -59,10 +58,6 @@ module osd_acq_hdr
   // ---------------------------------------------------------------------------
   function automatic angle_t angle(input logic [1:0] code);
     return {code[0], code[1] ^ code[0]};
-  endfunction
-
-  function automatic angle_t hdr_angle(input logic pol, input logic [5:0] m);
-    return !pol ? angle(osd_frame_pkg::HDR_X[m]) : angle(osd_frame_pkg::HDR_Y[m]);
   endfunction
 
   // Left operand wins ties, so a tree in list order keeps the first best
@@ -175,33 +170,18 @@ module osd_acq_hdr
   logic   [BEAT_IDX_W-1:0] beat3_q;
 
   for (genvar o = 0; o < 2; o++) begin : g_out
-    for (genvar h = 0; h < 2; h++) begin : g_pol
-      for (genvar j = 0; j < NUM_STARTS; j++) begin : g_start
+    for (genvar j = 0; j < NUM_STARTS; j++) begin : g_start
+      count_t [1:0][3:0] count;
+
+      osd_acq_corr u_corr (
+          .clk  (clk),
+          .win  (win_q[o][j+HDR_LEN-1:j]),
+          .count(count)
+      );
+
+      for (genvar h = 0; h < 2; h++) begin : g_pol
         for (genvar r = 0; r < 4; r++) begin : g_rot
-          logic   [3:0] part_q  [GROUPS];
-          count_t       count_q;
-
-          always_ff @(posedge clk) begin
-            for (int g = 0; g < GROUPS; g++) begin
-              logic [3:0] sum;
-              sum = '0;
-              for (int m = 8 * g; m < 8 * g + 8; m++) begin
-                sum = sum + 4'(angle_t'(win_q[o][j+m] - hdr_angle(1'(h), 6'(m))) == angle_t'(r));
-              end
-              part_q[g] <= sum;
-            end
-          end
-
-          always_ff @(posedge clk) begin
-            count_t sum;
-            sum = '0;
-            for (int g = 0; g < GROUPS; g++) begin
-              sum = sum + count_t'(part_q[g]);
-            end
-            count_q <= sum;
-          end
-
-          assign cnt_q[o][h][j][r] = count_q;
+          assign cnt_q[o][h][j][r] = count[h][r];
         end
       end
     end

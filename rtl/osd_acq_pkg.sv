@@ -90,6 +90,30 @@ package osd_acq_pkg;
     return result;
   endfunction
 
+  // Product with the table entry 64 q, (-j)^q, rounded like cmul_round. The
+  // entry is exactly 2^TW_FRAC, so only the negation can saturate.
+  function automatic cpx_t cmul_turn(input cpx_t u, input logic [1:0] quadrant);
+    cpx_t result;
+    case (quadrant)
+      2'd0: begin
+        result = u;
+      end
+      2'd1: begin
+        result.re = u.im;
+        result.im = sat16(-40'(u.re));
+      end
+      2'd2: begin
+        result.re = sat16(-40'(u.re));
+        result.im = sat16(-40'(u.im));
+      end
+      default: begin
+        result.re = sat16(-40'(u.im));
+        result.im = u.re;
+      end
+    endcase
+    return result;
+  endfunction
+
   function automatic logic [7:0] bitrev(input logic [7:0] value, input int unsigned bits);
     logic [7:0] result;
     result = '0;

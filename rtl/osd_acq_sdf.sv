@@ -39,21 +39,16 @@ module osd_acq_sdf
     localparam int unsigned SPAN_LOG = $clog2(SPAN);
     localparam int unsigned OFFSET = stage_offset(s);
 
-    logic   [IDX_W-1:0] local_idx;
-    logic   [IDX_W-1:0] local_next;
-    logic               second;
-    logic   [      7:0] exponent;
-    cpx_t               base_q;
-    logic   [      1:0] quadrant_q;
-    cpx_t               head;
-    cpx_t               to_next;
-    cpx_t               to_line;
-    cpx_t               twiddle;
-    cpx_t               line_q     [SPAN];
-    cpx_t               data_q;
-    cpx_t               twiddle_q;
-    cprod_t             prod_q;
-    cpx_t               out_q;
+    logic [IDX_W-1:0] local_idx;
+    logic [IDX_W-1:0] local_next;
+    logic             second;
+    logic [      7:0] exponent;
+    cpx_t             head;
+    cpx_t             to_next;
+    cpx_t             to_line;
+    cpx_t             line_q     [SPAN];
+    cpx_t             data_q;
+    cpx_t             out_q;
 
     assign local_idx  = idx - IDX_W'(OFFSET);
     assign local_next = idx_next - IDX_W'(OFFSET);
@@ -67,28 +62,17 @@ module osd_acq_sdf
       exponent = 8'((32'(pos) << s) * CFG.p);
     end
 
-    // Quarter-circle entry, read a cycle ahead so that only the quadrant turn
-    // sits in front of twiddle_q. It loads in every cycle because the next
-    // advance can come in the next cycle.
-    always_ff @(posedge clk) begin
-      base_q     <= twiddle_base(exponent[5:0]);
-      quadrant_q <= exponent[7:6];
-    end
-
-    // Butterfly
+    // Butterfly and delay line
     always_comb begin
       if (second) begin
         to_next = half_sum(head, stage_in[s]);
         to_line = half_diff(head, stage_in[s]);
-        twiddle = twiddle_at(8'd0);
       end else begin
         to_next = head;
         to_line = stage_in[s];
-        twiddle = twiddle_turn(base_q, quadrant_q);
       end
     end
 
-    // Delay line and twiddle product
     always_ff @(posedge clk) begin
       if (en) begin
         for (int i = 0; i < int'(SPAN) - 1; i++) begin
@@ -96,10 +80,36 @@ module osd_acq_sdf
         end
         line_q[SPAN-1] <= to_line;
         data_q         <= to_next;
-        twiddle_q      <= twiddle;
-        prod_q         <= cmul_products(data_q, twiddle_q);
-        out_q          <= cmul_round(prod_q);
       end
+    end
+
+    // The last two stages only turn by 1 or -j, which needs no multiplier
+    if (SPAN <= 2) begin : g_turn
+      logic [1:0] quadrant_q;
+      logic [1:0] turn_q;
+      cpx_t       turned_q;
+
+      // The exponent is 0 or 64 here
+      always_ff @(posedge clk) begin
+        quadrant_q <= 2'(exponent >> 6);
+      end
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          turn_q   <= second ? 2'd0 : quadrant_q;
+          turned_q <= cmul_turn(data_q, turn_q);
+          out_q    <= turned_q;
+        end
+      end
+    end else begin : g_mul
+      osd_acq_cmul u_cmul (
+          .clk     (clk),
+          .en      (en),
+          .exponent(exponent),
+          .unit    (second),
+          .data    (data_q),
+          .product (out_q)
+      );
     end
 
     assign stage_in[s+1] = out_q;
