@@ -15,6 +15,7 @@ rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
 rtl/osd_mimo_slice.sv
 rtl/osd_mimo.sv
+rtl/osd_cpr_metric.sv
 rtl/osd_cpr_window.sv
 rtl/osd_cpr_phase.sv
 rtl/osd_cpr_out.sv

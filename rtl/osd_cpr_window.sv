@@ -46,40 +46,15 @@ module osd_cpr_window
   localparam int unsigned NH = NBH * P;
   localparam int unsigned BASE = NH - (LOOK + 1) * P;
   localparam int unsigned NK = BPS_PHASES;
-  localparam int unsigned ROT_W = 14;
-  localparam int unsigned RPROD_W = 24;
   localparam int unsigned MET_W = 8;
-  localparam int unsigned DIM_W = 7;
   localparam int unsigned CB_W = 13;
-  localparam int unsigned SQ_W = 18;
-  localparam int unsigned W_W = 11;
-  localparam int unsigned Q4P_W = 23;
   localparam int unsigned G_W = 17;
   localparam int unsigned CV_W = 22;
   localparam int unsigned IDX_W = $clog2(NH);
   localparam int unsigned PICK_W = (LOGP > 1) ? LOGP - 1 : 1;
 
-  typedef logic signed [RPROD_W-1:0] rprod_t;
-  typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic [CB_W-1:0] cb_t;
   typedef logic signed [CV_W-1:0] cv_t;
-  typedef logic signed [SQ_W-1:0] sq_t;
-  typedef logic signed [Q4P_W-1:0] q4p_t;
-  typedef logic signed [W_W-1:0] w_t;
-
-  // ---------------------------------------------------------------------------
-  // Distance to the nearest 16QAM level, one dimension
-  // ---------------------------------------------------------------------------
-  function automatic logic [DIM_W-1:0] level_dist(input rot_t a);
-    rot_t err;
-    rot_t mag;
-    if (a >= rot_t'(256)) err = a - rot_t'(384);
-    else if (a >= rot_t'(0)) err = a - rot_t'(128);
-    else if (a >= -rot_t'(256)) err = a + rot_t'(128);
-    else err = a + rot_t'(384);
-    mag = (err < 0) ? -err : err;
-    return (mag > rot_t'(127)) ? DIM_W'(127) : mag[DIM_W-1:0];
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Beat fields carried to the history
@@ -120,92 +95,33 @@ module osd_cpr_window
   end
 
   // ---------------------------------------------------------------------------
-  // Test-phase rotation and fourth-power products
-  // ---------------------------------------------------------------------------
-  rprod_t [P-1:0][2-1:0][NK-1:0] m1_uc_re;
-  rprod_t [P-1:0][2-1:0][NK-1:0] m1_us_im;
-  rprod_t [P-1:0][2-1:0][NK-1:0] m1_uc_im;
-  rprod_t [P-1:0][2-1:0][NK-1:0] m1_us_re;
-  sq_t [P-1:0][2-1:0] v1_rr;
-  sq_t [P-1:0][2-1:0] v1_ii;
-  sq_t [P-1:0][2-1:0] v1_ri;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < P; j++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int k = 0; k < NK; k++) begin
-          m1_uc_re[j][p][k] <= rprod_t'(in_u[j][p].re) * rprod_t'(BPS_COS[k]);
-          m1_us_im[j][p][k] <= rprod_t'(in_u[j][p].im) * rprod_t'(BPS_SIN[k]);
-          m1_uc_im[j][p][k] <= rprod_t'(in_u[j][p].im) * rprod_t'(BPS_COS[k]);
-          m1_us_re[j][p][k] <= rprod_t'(in_u[j][p].re) * rprod_t'(BPS_SIN[k]);
-        end
-        v1_rr[j][p] <= sq_t'($signed(in_v_re[j][p])) * sq_t'($signed(in_v_re[j][p]));
-        v1_ii[j][p] <= sq_t'($signed(in_v_im[j][p])) * sq_t'($signed(in_v_im[j][p]));
-        v1_ri[j][p] <= sq_t'($signed(in_v_re[j][p])) * sq_t'($signed(in_v_im[j][p]));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Rotated symbols and squares
-  // ---------------------------------------------------------------------------
-  rot_t [P-1:0][2-1:0][NK-1:0] m2_a;
-  rot_t [P-1:0][2-1:0][NK-1:0] m2_b;
-  w_t [P-1:0][1:0] v2_re;
-  w_t [P-1:0][1:0] v2_im;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < P; j++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int k = 0; k < NK; k++) begin
-          m2_a[j][p][k] <= ROT_W'((m1_uc_re[j][p][k] + m1_us_im[j][p][k] + rprod_t'(512)) >>> 10);
-          m2_b[j][p][k] <= ROT_W'((m1_uc_im[j][p][k] - m1_us_re[j][p][k] + rprod_t'(512)) >>> 10);
-        end
-        v2_re[j][p] <= W_W'((v1_rr[j][p] - v1_ii[j][p] + sq_t'(32)) >>> 6);
-        v2_im[j][p] <= W_W'((sq_t'(2) * v1_ri[j][p] + sq_t'(32)) >>> 6);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Level distances and fourth-power products
-  // ---------------------------------------------------------------------------
-  logic [P-1:0][1:0][NK-1:0][DIM_W-1:0] m3_da;
-  logic [P-1:0][1:0][NK-1:0][DIM_W-1:0] m3_db;
-  q4p_t [P-1:0][2-1:0] v3_rr;
-  q4p_t [P-1:0][2-1:0] v3_ii;
-  q4p_t [P-1:0][2-1:0] v3_ri;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < P; j++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int k = 0; k < NK; k++) begin
-          m3_da[j][p][k] <= level_dist(m2_a[j][p][k]);
-          m3_db[j][p][k] <= level_dist(m2_b[j][p][k]);
-        end
-        v3_rr[j][p] <= q4p_t'(v2_re[j][p]) * q4p_t'(v2_re[j][p]);
-        v3_ii[j][p] <= q4p_t'(v2_im[j][p]) * q4p_t'(v2_im[j][p]);
-        v3_ri[j][p] <= q4p_t'(v2_re[j][p]) * q4p_t'(v2_im[j][p]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Metrics and fourth-power terms
+  // Test-phase metrics and fourth-power terms per symbol
   // ---------------------------------------------------------------------------
   cb_t [P-1:0][2-1:0][NK-1:0] m4_metric;
   cv_t [P-1:0][2-1:0] v4_re;
   cv_t [P-1:0][2-1:0] v4_im;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < P; j++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int k = 0; k < NK; k++) begin
-          m4_metric[j][p][k] <= CB_W'(MET_W'(m3_da[j][p][k]) + MET_W'(m3_db[j][p][k]));
-        end
-        v4_re[j][p] <= CV_W'(G_W'((v3_rr[j][p] - v3_ii[j][p] + q4p_t'(8)) >>> 4));
-        v4_im[j][p] <= CV_W'(G_W'((q4p_t'(2) * v3_ri[j][p] + q4p_t'(8)) >>> 4));
+  for (genvar j = 0; j < P; j++) begin : g_sym
+    for (genvar p = 0; p < 2; p++) begin : g_pol
+      logic        [NK-1:0][MET_W-1:0] metric;
+      logic signed [ G_W-1:0]          vv_re;
+      logic signed [ G_W-1:0]          vv_im;
+
+      osd_cpr_metric u_metric (
+          .clk   (clk),
+          .u     (in_u[j][p]),
+          .v_re  (in_v_re[j][p]),
+          .v_im  (in_v_im[j][p]),
+          .metric(metric),
+          .vv_re (vv_re),
+          .vv_im (vv_im)
+      );
+
+      for (genvar k = 0; k < NK; k++) begin : g_phase
+        assign m4_metric[j][p][k] = CB_W'(metric[k]);
       end
+      assign v4_re[j][p] = CV_W'(vv_re);
+      assign v4_im[j][p] = CV_W'(vv_im);
     end
   end
 
