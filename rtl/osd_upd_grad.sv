@@ -100,6 +100,7 @@ module osd_upd_grad
   win_arr_t [S_ERR:S_IN+1]            win_q;
   ref_arr_t [       S_Y:1]            ref_q;
   cg_t      [         3:0][NTAPS-1:0] tap_q;
+  gsum_t    [         3:0][NTAPS-1:0] tap_sum_q;
 
   always_ff @(posedge clk) begin
     win_q[S_IN+1] <= read_win;
@@ -112,8 +113,13 @@ module osd_upd_grad
     end
     for (int unsigned f = 0; f < 4; f++) begin
       for (int unsigned k = 0; k < NTAPS; k++) begin
-        tap_q[f][k].re <= g_t'(issue_taps[f][k].re >>> (MTAP_W - G_W));
-        tap_q[f][k].im <= g_t'(issue_taps[f][k].im >>> (MTAP_W - G_W));
+        g_t tap_re;
+        g_t tap_im;
+        tap_re = g_t'(issue_taps[f][k].re >>> (MTAP_W - G_W));
+        tap_im = g_t'(issue_taps[f][k].im >>> (MTAP_W - G_W));
+        tap_q[f][k].re  <= tap_re;
+        tap_q[f][k].im  <= tap_im;
+        tap_sum_q[f][k] <= gsum_t'(tap_re) + gsum_t'(tap_im);
       end
     end
   end
@@ -130,10 +136,11 @@ module osd_upd_grad
       osd_upd_out #(
           .CFG(CFG)
       ) u_out (
-          .clk(clk),
-          .tap(tap_q[2*o+1:2*o]),
-          .win(read_win[q]),
-          .y  (y[q][o])
+          .clk    (clk),
+          .tap    (tap_q[2*o+1:2*o]),
+          .tap_sum(tap_sum_q[2*o+1:2*o]),
+          .win    (read_win[q]),
+          .y      (y[q][o])
       );
 
       osd_upd_err u_err (

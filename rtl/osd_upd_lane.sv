@@ -21,25 +21,35 @@ module osd_upd_lane
 );
 
   localparam int unsigned NTAPS = CFG.ntaps;
+  localparam int unsigned GAUSS_W = PROD_W + 1;
   localparam int unsigned GRAD_W = PROD_W + 2;
 
+  typedef logic signed [GAUSS_W-1:0] gauss_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
 
   // ---------------------------------------------------------------------------
   // Products e times conj(x), [pick][tap]
   // ---------------------------------------------------------------------------
-  prod_t [1:0][NTAPS-1:0] gp_rr_q;
-  prod_t [1:0][NTAPS-1:0] gp_ii_q;
-  prod_t [1:0][NTAPS-1:0] gp_ir_q;
-  prod_t [1:0][NTAPS-1:0] gp_ri_q;
+  // With the error a + jb and the sample c + jd, the product is
+  // c (a + b) - b (c - d) + j (c (a + b) - a (c + d)), exact like the four
+  // real products it replaces.
+  gsum_t  [1:0]           err_sum;
+  gauss_t [1:0][NTAPS-1:0] gp_c_q;
+  gauss_t [1:0][NTAPS-1:0] gp_b_q;
+  gauss_t [1:0][NTAPS-1:0] gp_a_q;
+
+  always_comb begin
+    for (int unsigned q = 0; q < 2; q++) begin
+      err_sum[q] = gsum_t'(err[q].re) + gsum_t'(err[q].im);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < 2; q++) begin
       for (int unsigned k = 0; k < NTAPS; k++) begin
-        gp_rr_q[q][k] <= err[q].re * win[q][k].re;
-        gp_ii_q[q][k] <= err[q].im * win[q][k].im;
-        gp_ir_q[q][k] <= err[q].im * win[q][k].re;
-        gp_ri_q[q][k] <= err[q].re * win[q][k].im;
+        gp_c_q[q][k] <= gauss_t'(win[q][k].re) * gauss_t'(err_sum[q]);
+        gp_b_q[q][k] <= gauss_t'(err[q].im) * (gauss_t'(win[q][k].re) - gauss_t'(win[q][k].im));
+        gp_a_q[q][k] <= gauss_t'(err[q].re) * (gauss_t'(win[q][k].re) + gauss_t'(win[q][k].im));
       end
     end
   end
@@ -50,10 +60,10 @@ module osd_upd_lane
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NTAPS; k++) begin
-      grad_re_q[k] <= (GRAD_W'(gp_rr_q[0][k]) + GRAD_W'(gp_ii_q[0][k]))
-                    + (GRAD_W'(gp_rr_q[1][k]) + GRAD_W'(gp_ii_q[1][k]));
-      grad_im_q[k] <= (GRAD_W'(gp_ir_q[0][k]) - GRAD_W'(gp_ri_q[0][k]))
-                    + (GRAD_W'(gp_ir_q[1][k]) - GRAD_W'(gp_ri_q[1][k]));
+      grad_re_q[k] <= (GRAD_W'(gp_c_q[0][k]) - GRAD_W'(gp_b_q[0][k]))
+                    + (GRAD_W'(gp_c_q[1][k]) - GRAD_W'(gp_b_q[1][k]));
+      grad_im_q[k] <= (GRAD_W'(gp_c_q[0][k]) - GRAD_W'(gp_a_q[0][k]))
+                    + (GRAD_W'(gp_c_q[1][k]) - GRAD_W'(gp_a_q[1][k]));
     end
   end
 

@@ -10,8 +10,10 @@ module osd_upd_out
 ) (
     input logic clk,
 
-    // Product taps of the two filters of this output, [input][tap]
-    input cg_t [1:0][CFG.ntaps-1:0] tap,
+    // Product taps of the two filters of this output and the sums of their
+    // parts, [input][tap]
+    input cg_t   [1:0][CFG.ntaps-1:0] tap,
+    input gsum_t [1:0][CFG.ntaps-1:0] tap_sum,
 
     // Window of the pick from the capture RAM, [input][tap]
     input osd_smp_t [1:0][CFG.ntaps-1:0] win,
@@ -24,27 +26,30 @@ module osd_upd_out
   // ---------------------------------------------------------------------------
   localparam int unsigned NTAPS = CFG.ntaps;
   localparam int unsigned NS = tree_levels(NTAPS);
+  localparam int unsigned GAUSS_W = PROD_W + 1;
   localparam int unsigned TERM_W = PROD_W + 2;
   localparam int unsigned SUM_W = TERM_W + 2 * NS;
 
+  typedef logic signed [GAUSS_W-1:0] gauss_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // ---------------------------------------------------------------------------
   // Products, [tap][input]
   // ---------------------------------------------------------------------------
-  prod_t [NTAPS-1:0][1:0] p_rr_q;
-  prod_t [NTAPS-1:0][1:0] p_ii_q;
-  prod_t [NTAPS-1:0][1:0] p_ri_q;
-  prod_t [NTAPS-1:0][1:0] p_ir_q;
+  // With the tap a + jb and the sample c + jd, the product is
+  // c (a + b) - b (c + d) + j (c (a + b) + a (d - c)), exact like the four
+  // real products it replaces.
+  gauss_t [NTAPS-1:0][1:0] p_c_q;
+  gauss_t [NTAPS-1:0][1:0] p_b_q;
+  gauss_t [NTAPS-1:0][1:0] p_a_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NTAPS; k++) begin
       for (int unsigned i = 0; i < 2; i++) begin
-        p_rr_q[k][i] <= tap[i][k].re * win[i][k].re;
-        p_ii_q[k][i] <= tap[i][k].im * win[i][k].im;
-        p_ri_q[k][i] <= tap[i][k].re * win[i][k].im;
-        p_ir_q[k][i] <= tap[i][k].im * win[i][k].re;
+        p_c_q[k][i] <= gauss_t'(win[i][k].re) * gauss_t'(tap_sum[i][k]);
+        p_b_q[k][i] <= gauss_t'(tap[i][k].im) * (gauss_t'(win[i][k].re) + gauss_t'(win[i][k].im));
+        p_a_q[k][i] <= gauss_t'(tap[i][k].re) * (gauss_t'(win[i][k].im) - gauss_t'(win[i][k].re));
       end
     end
   end
@@ -54,10 +59,10 @@ module osd_upd_out
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NTAPS; k++) begin
-      term_q[0][k] <= (TERM_W'(p_rr_q[k][0]) - TERM_W'(p_ii_q[k][0]))
-                    + (TERM_W'(p_rr_q[k][1]) - TERM_W'(p_ii_q[k][1]));
-      term_q[1][k] <= (TERM_W'(p_ri_q[k][0]) + TERM_W'(p_ir_q[k][0]))
-                    + (TERM_W'(p_ri_q[k][1]) + TERM_W'(p_ir_q[k][1]));
+      term_q[0][k] <= (TERM_W'(p_c_q[k][0]) - TERM_W'(p_b_q[k][0]))
+                    + (TERM_W'(p_c_q[k][1]) - TERM_W'(p_b_q[k][1]));
+      term_q[1][k] <= (TERM_W'(p_c_q[k][0]) + TERM_W'(p_a_q[k][0]))
+                    + (TERM_W'(p_c_q[k][1]) + TERM_W'(p_a_q[k][1]));
     end
   end
 

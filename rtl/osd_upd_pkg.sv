@@ -14,6 +14,7 @@ package osd_upd_pkg;
 
   typedef logic signed [G_W-1:0] g_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [G_W:0] gsum_t;  // sum of both parts of a tap or error
 
   typedef struct packed {
     g_t re;

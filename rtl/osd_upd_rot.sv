@@ -18,7 +18,7 @@ module osd_upd_rot
     output osd_mtap_t [3:0] rotated
 );
 
-  localparam int unsigned ROT_W = 2 * 16;
+  localparam int unsigned ROT_W = 2 * 16 + 1;
 
   typedef logic signed [15:0] trig_t;
   typedef logic signed [ROT_W-1:0] rot_t;
@@ -44,37 +44,41 @@ module osd_upd_rot
   localparam trig_t [255:0] SIN_TABLE = trig_table(1'b1);
 
   // ---------------------------------------------------------------------------
-  // Table read and products
+  // Table read, then three products per tap and their sums
   // ---------------------------------------------------------------------------
+  // With the tap a + jb, cos c and sin s, the rotated tap is
+  // (a + b) c - b (c - s) + j ((a + b) c - a (c + s)), exact like the four
+  // products it replaces. |c + s| and |c - s| stay below 2^15.
   trig_t       cos_q;
-  trig_t       sin_q;
-  rot_t  [3:0] rc_q;
-  rot_t  [3:0] is_q;
-  rot_t  [3:0] ic_q;
-  rot_t  [3:0] rs_q;
+  trig_t       sum_q;
+  trig_t       dif_q;
+  rot_t  [3:0] re_q;
+  rot_t  [3:0] im_q;
 
   always_ff @(posedge clk) begin
-    cos_q <= COS_TABLE[idx];
-    sin_q <= SIN_TABLE[idx];
+    trig_t cosine;
+    trig_t sine;
+    cosine = COS_TABLE[idx];
+    sine   = SIN_TABLE[idx];
+    cos_q <= cosine;
+    sum_q <= cosine + sine;
+    dif_q <= cosine - sine;
     for (int unsigned f = 0; f < 4; f++) begin
       trig_t tap_re;
       trig_t tap_im;
+      rot_t  common;
       tap_re = trig_t'(taps[f].re >>> 8);
       tap_im = trig_t'(taps[f].im >>> 8);
-      rc_q[f] <= tap_re * cos_q;
-      is_q[f] <= tap_im * sin_q;
-      ic_q[f] <= tap_im * cos_q;
-      rs_q[f] <= tap_re * sin_q;
+      common = (rot_t'(tap_re) + rot_t'(tap_im)) * rot_t'(cos_q);
+      re_q[f] <= common - rot_t'(tap_im) * rot_t'(dif_q);
+      im_q[f] <= common - rot_t'(tap_re) * rot_t'(sum_q);
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Sums and saturation
-  // ---------------------------------------------------------------------------
   always_comb begin
     for (int unsigned f = 0; f < 4; f++) begin
-      rotated[f].re = sat24_from((40'(rc_q[f]) + 40'(is_q[f])) >>> 6);
-      rotated[f].im = sat24_from((40'(ic_q[f]) - 40'(rs_q[f])) >>> 6);
+      rotated[f].re = sat24_from(40'(re_q[f]) >>> 6);
+      rotated[f].im = sat24_from(40'(im_q[f]) >>> 6);
     end
   end
 

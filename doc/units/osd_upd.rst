@@ -69,7 +69,11 @@ The unit is built from the modules listed below.
 Every instance of ``osd_upd_cmd``, ``osd_upd_rot``, ``osd_upd_out``,
 ``osd_upd_err`` and ``osd_upd_lane`` has the same parameters, so synthesis
 can build each of them once. The sum of a landing update and the master
-taps is formed once for the landing context, not per context.
+taps is formed once for the landing context, not per context. Each complex
+product of sections 6.1, 6.3 and 7.4 is formed from three real products and
+pre-added operands (for example ``c (a + b) - b (c + d)`` and ``c (a + b) +
+a (d - c)`` for ``(a + jb)(c + jd)``), which gives exactly the values of the
+plain products.
 
 In this document ``N`` is ``CFG.ntaps``, ``SC`` is ``CFG.slot_cycles``,
 ``NS = ceil(log4(N))`` (2 for ``N`` up to 15, 3 for 17 to 21) and ``C`` is
