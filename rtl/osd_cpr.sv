@@ -48,10 +48,8 @@ module osd_cpr
 
   typedef logic signed [JACC_W-1:0] jacc_t;
   typedef logic signed [J_W-1:0] jtap_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ERR_W-1:0] err_t;
-  typedef logic signed [GPROD_W-1:0] gprod_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
 
   // ---------------------------------------------------------------------------
@@ -234,10 +232,9 @@ module osd_cpr
   logic                                       t1_mod16;
   logic     [WIN_W-1:0]                       t1_window;
   osd_sym_t [    P-1:0][2-1:0]                t1_sym;
-  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_rr;
-  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ii;
-  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ri;
-  prod_t    [    P-1:0][2-1:0][NT-1:0][2-1:0] t1_prod_ir;
+  logic [NT-1:0][1:0][1:0][J_W-1:0] trk_re;
+  logic [NT-1:0][1:0][1:0][J_W-1:0] trk_im;
+  logic [NT-1:0][1:0][1:0][  J_W:0] trk_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,16 +250,17 @@ module osd_cpr
     t1_window <= beat_window;
     for (int j = 0; j < P; j++) begin
       t1_sym[j] <= ext_sym[j+CENTRE];
+    end
+  end
+
+  // Taps and the sums of their parts, shared by the output symbols
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
       for (int p = 0; p < 2; p++) begin
-        for (int t = 0; t < NT; t++) begin
-          for (int q = 0; q < 2; q++) begin
-            osd_sym_t s;
-            s = ext_sym[j+t][q];
-            t1_prod_rr[j][p][t][q] <= prod_t'(jtap_re[t][p][q]) * prod_t'(s.re);
-            t1_prod_ii[j][p][t][q] <= prod_t'(jtap_im[t][p][q]) * prod_t'(s.im);
-            t1_prod_ri[j][p][t][q] <= prod_t'(jtap_re[t][p][q]) * prod_t'(s.im);
-            t1_prod_ir[j][p][t][q] <= prod_t'(jtap_im[t][p][q]) * prod_t'(s.re);
-          end
+        for (int q = 0; q < 2; q++) begin
+          trk_re[t][p][q]  = jtap_re[t][p][q];
+          trk_im[t][p][q]  = jtap_im[t][p][q];
+          trk_sum[t][p][q] = (J_W + 1)'(jtap_re[t][p][q]) + (J_W + 1)'(jtap_im[t][p][q]);
         end
       end
     end
@@ -279,6 +277,18 @@ module osd_cpr
   tsum_t    [    P-1:0][2-1:0][NT-1:0] t2_tap_re;
   tsum_t    [    P-1:0][2-1:0][NT-1:0] t2_tap_im;
 
+  for (genvar j = 0; j < P; j++) begin : g_track
+    osd_cpr_track u_track (
+        .clk    (clk),
+        .sym    (ext_sym[j+NT-1:j]),
+        .tap_re (trk_re),
+        .tap_im (trk_im),
+        .tap_sum(trk_sum),
+        .sum_re (t2_tap_re[j]),
+        .sum_im (t2_tap_im[j])
+    );
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t2_valid <= 1'b0;
@@ -292,16 +302,6 @@ module osd_cpr
     t2_mod16  <= t1_mod16;
     t2_window <= t1_window;
     t2_sym    <= t1_sym;
-    for (int j = 0; j < P; j++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int t = 0; t < NT; t++) begin
-          t2_tap_re[j][p][t] <= tsum_t'(t1_prod_rr[j][p][t][0]) - tsum_t'(t1_prod_ii[j][p][t][0])
-                              + tsum_t'(t1_prod_rr[j][p][t][1]) - tsum_t'(t1_prod_ii[j][p][t][1]);
-          t2_tap_im[j][p][t] <= tsum_t'(t1_prod_ri[j][p][t][0]) + tsum_t'(t1_prod_ir[j][p][t][0])
-                              + tsum_t'(t1_prod_ri[j][p][t][1]) + tsum_t'(t1_prod_ir[j][p][t][1]);
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -489,11 +489,15 @@ module osd_cpr
   // ---------------------------------------------------------------------------
   // Tracker gradient products
   // ---------------------------------------------------------------------------
+  // With the error a + jb and the symbol c + jd, e conj(s) is
+  // c (a + b) - b (c - d) + j (c (a + b) - a (c + d)), exact like the four
+  // real products it replaces.
+  typedef logic signed [GPROD_W:0] gauss_t;
+
   logic g2_valid;
-  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_rr;
-  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ii;
-  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ir;
-  gprod_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_ri;
+  gauss_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_c;
+  gauss_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_b;
+  gauss_t [2-1:0][NT-1:0][2-1:0][2-1:0] g2_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,10 +513,13 @@ module osd_cpr
       for (int t = 0; t < NT; t++) begin
         for (int p = 0; p < 2; p++) begin
           for (int q = 0; q < 2; q++) begin
-            g2_rr[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].re);
-            g2_ii[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].im);
-            g2_ir[i][t][p][q] <= gprod_t'(g1_err_im[i][p]) * gprod_t'(g1_sym[i][t][q].re);
-            g2_ri[i][t][p][q] <= gprod_t'(g1_err_re[i][p]) * gprod_t'(g1_sym[i][t][q].im);
+            gauss_t c;
+            gauss_t d;
+            c = gauss_t'(g1_sym[i][t][q].re);
+            d = gauss_t'(g1_sym[i][t][q].im);
+            g2_c[i][t][p][q] <= c * (gauss_t'(g1_err_re[i][p]) + gauss_t'(g1_err_im[i][p]));
+            g2_b[i][t][p][q] <= gauss_t'(g1_err_im[i][p]) * (c - d);
+            g2_a[i][t][p][q] <= gauss_t'(g1_err_re[i][p]) * (c + d);
           end
         end
       end
@@ -534,10 +541,10 @@ module osd_cpr
     for (int t = 0; t < NT; t++) begin
       for (int p = 0; p < 2; p++) begin
         for (int q = 0; q < 2; q++) begin
-          g3_grad_re[t][p][q] <= grad_t'(g2_rr[0][t][p][q]) + grad_t'(g2_ii[0][t][p][q])
-                               + grad_t'(g2_rr[1][t][p][q]) + grad_t'(g2_ii[1][t][p][q]);
-          g3_grad_im[t][p][q] <= grad_t'(g2_ir[0][t][p][q]) - grad_t'(g2_ri[0][t][p][q])
-                               + grad_t'(g2_ir[1][t][p][q]) - grad_t'(g2_ri[1][t][p][q]);
+          g3_grad_re[t][p][q] <= grad_t'(g2_c[0][t][p][q]) - grad_t'(g2_b[0][t][p][q])
+                               + grad_t'(g2_c[1][t][p][q]) - grad_t'(g2_b[1][t][p][q]);
+          g3_grad_im[t][p][q] <= grad_t'(g2_c[0][t][p][q]) - grad_t'(g2_a[0][t][p][q])
+                               + grad_t'(g2_c[1][t][p][q]) - grad_t'(g2_a[1][t][p][q]);
         end
       end
     end
