@@ -5,8 +5,9 @@
 module osd_acq_corr (
     input logic clk,
 
-    // Angle indices of the header-long window from this start, 0 oldest
-    input logic [osd_frame_pkg::HDR_SYMBOLS-1:0][1:0] win,
+    // Decoded angle indices of the header-long window from this start, 0
+    // oldest, bit v of a symbol set when its angle index is v
+    input logic [osd_frame_pkg::HDR_SYMBOLS-1:0][3:0] win,
 
     // Matches per header polarization and quarter turn
     output logic [1:0][3:0][$clog2(osd_frame_pkg::HDR_SYMBOLS+1)-1:0] count
@@ -30,8 +31,10 @@ module osd_acq_corr (
   // ---------------------------------------------------------------------------
   // Group counts of eight header symbols, then match counts
   // ---------------------------------------------------------------------------
-  // Every symbol matches exactly one quarter turn, so the count of the last
-  // turn is the header length less the other three.
+  // A symbol matches turn r when its angle index is the header's plus r, so
+  // each match is one bit of the decoded window. Every symbol matches exactly
+  // one quarter turn, so the count of the last turn is the header length less
+  // the other three.
   logic   [3:0] part_q[2][3][GROUPS];
   count_t       count_q[2][3];
 
@@ -42,7 +45,7 @@ module osd_acq_corr (
           logic [3:0] sum;
           sum = '0;
           for (int m = 8 * g; m < 8 * g + 8; m++) begin
-            sum = sum + 4'(angle_t'(win[m] - hdr_angle(1'(h), 6'(m))) == angle_t'(r));
+            sum = sum + 4'(win[m][angle_t'(hdr_angle(1'(h), 6'(m)) + angle_t'(r))]);
           end
           part_q[h][r][g] <= sum;
         end

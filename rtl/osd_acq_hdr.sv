@@ -170,12 +170,20 @@ module osd_acq_hdr
   logic   [BEAT_IDX_W-1:0] beat3_q;
 
   for (genvar o = 0; o < 2; o++) begin : g_out
+    logic [WIN_LEN-1:0][3:0] decoded;
+
+    for (genvar n = 0; n < WIN_LEN; n++) begin : g_decode
+      for (genvar v = 0; v < 4; v++) begin : g_value
+        assign decoded[n][v] = (win_q[o][n] == angle_t'(v));
+      end
+    end
+
     for (genvar j = 0; j < NUM_STARTS; j++) begin : g_start
       count_t [1:0][3:0] count;
 
       osd_acq_corr u_corr (
           .clk  (clk),
-          .win  (win_q[o][j+HDR_LEN-1:j]),
+          .win  (decoded[j+HDR_LEN-1:j]),
           .count(count)
       );
 
