@@ -19,25 +19,26 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_window.sv --top osd_cpr_window
+read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_metric.sv osd_cpr_window.sv --top osd_cpr_window
 prep -top osd_cpr_window
 chformal -remove
 select -assert-count 1 w:hist_new %co* o:* %i
 select -assert-count 1 w:hist_new %co* o:out_valid %i
 design -reset
-read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_window_mutant.sv --top osd_cpr_window_mutant
+read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_metric.sv osd_cpr_window_mutant.sv --top osd_cpr_window_mutant
 prep -top osd_cpr_window_mutant
 chformal -remove
 select -assert-count 1 w:hist_new %co* o:* %i
 select -assert-count 1 w:hist_new %co* o:out_valid %i
 design -reset
-read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_window.sv osd_cpr_window_mutant.sv M10_miter.sv --top equiv_osd_cpr_window_miter
+read_slang -D FORMAL osd_pkg.sv osd_cpr_trig_pkg.sv osd_cpr_metric.sv osd_cpr_window.sv osd_cpr_window_mutant.sv M10_miter.sv --top equiv_osd_cpr_window_miter
 prep -top equiv_osd_cpr_window_miter
 chformal -remove a:src=osd_cpr_window*
 
 [files]
 rtl/osd_pkg.sv
 rtl/osd_cpr_trig_pkg.sv
+rtl/osd_cpr_metric.sv
 rtl/osd_cpr_window.sv
 build/equiv/M10/rtl/osd_cpr_window_mutant.sv
 dv/mutants/equiv/M10_miter.sv
