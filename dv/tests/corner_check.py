@@ -10,7 +10,8 @@ and holds.
 
 Every context must send at least --min-sfs whole superframes, lose no lock
 once in TRACK, and decide the bits of every whole superframe with a BER
-below 0.05 (a wrong quadrant or frame gives 0.25 or more). No superframe
+below 0.05 (a wrong quadrant or frame gives 0.25 or more), with a zero
+LLR counted as half an error as in llr_ber.py. No superframe
 without frame lock may report a slip correction. A case with a
 carrier step (jumps) must also report at least one slip correction in the
 superframe of the step. A case marked relock must instead lose its lock
@@ -83,7 +84,7 @@ def main(argv=None):
         for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
-            best = llr_ber.place(got, mask, frame, mod16, zero_half=False)
+            best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
             ber = best[0] / got.size if best else 1.0
             print(f"CORNER ctx {c}: superframe at cycle {cycle} is sent superframe "
                   f"{best[1] if best else None}, BER {ber:.3e}")

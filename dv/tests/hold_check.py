@@ -12,7 +12,8 @@ After the status record of the superframe in which TRACK was entered,
 every record must be in TRACK and framed, with no header miss, no cut, no
 pilot slip correction and no loss of lock. At least --min-held whole LLR superframes must follow, each
 decided with a BER below 0.05 and placed on the sent superframe after the
-previous one, so that a symbol slip of the timing fails the check.
+previous one, so that a symbol slip of the timing fails the check. A zero
+LLR counts as half an error, as in llr_ber.py.
 
 The status stream gives the TRACK entry only to within one superframe. The
 check fails when the entry lies wholly beyond --acq-target symbols and
@@ -104,7 +105,7 @@ def main(argv=None):
         for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
-            best = llr_ber.place(got, mask, frame, mod16, zero_half=False)
+            best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
             ber = best[0] / got.size if best else 1.0
             # the status record follows the superframe's last beat
             record = next((b for b in mine if b["cycle"] > cycle), None)
