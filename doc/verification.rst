@@ -115,16 +115,23 @@ are listed below.
        stream, while the other acquires; a tracking leaf that goes dark
        loses lock and acquires again when it returns
    * - ``resets``
-     - soft reset of every tracking context in traffic, then of every dark
-       context with APB accesses in the ``reset_req`` cycle, the clear
-       cycle and the cycle after it, an input beat in the first cycle after
-       the clear, and ``rst_n`` asserted in an APB access phase
+     - soft reset of every tracking context in traffic with an APB read
+       and an input beat in the first cycle after the clear, then of every
+       dark context with APB accesses in the ``reset_req`` cycle, the
+       clear cycle and the cycle after it, an input beat in the first
+       cycle after the clear, and ``rst_n`` asserted in an APB access phase
    * - ``sync_thresh``
      - ``SYNC_THRESH`` of 65 keeps one context from frame sync while the
        others acquire at 48, and 48 applied later gives TRACK
    * - ``lol_irq``
      - loss-of-lock cause, ``irq`` and W1C over several outages, the last
        with ``lol_count`` held at 65,535
+   * - ``buf_error``
+     - a starved lane keeps TRACK with no flag, and an elastic-buffer
+       overflow from back-to-back beats sets the status flag and the
+       interrupt causes, counts one loss of lock and is followed by TRACK,
+       while a tracking neighbour's streams stay bit-identical to a run
+       without the overflow
    * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
@@ -227,6 +234,8 @@ The corner cases of the requirements and their tests are listed below.
      - ``corner`` (known issue)
    * - a leaf that never converges, a leaf that goes dark
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
+   * - elastic-buffer overflow and a starved lane
+     - ``unit-osd_tr`` (phase 3), ``buf_error``
 
 6 Builds
 ========

@@ -320,6 +320,8 @@ package osd_tb_pkg;
     bit from_file[4];
     bit file_done[4];
     bit mute[4];  // lane outage, no valid beats
+    bit dense[4];  // a file lane skips its idle lines, beats back to back
+    int pace[4];  // a file lane takes a line only in every pace-th cycle
     bit stop;
     longint unsigned beats[4];  // valid beats driven
     longint unsigned lines[4];
@@ -335,6 +337,8 @@ package osd_tb_pkg;
         force_cycle  = '1;
         file_done[c] = 1'b0;
         mute[c]      = 1'b0;
+        dense[c]     = 1'b0;
+        pace[c]      = 1;
         if (c < cfg.nsc && cfg.stim[c] != "") begin
           fd[c] = $fopen(cfg.stim[c], "r");
           if (fd[c] == 0) $fatal(1, "cannot open stimulus %s", cfg.stim[c]);
@@ -399,6 +403,7 @@ package osd_tb_pkg;
       x = '0;
       y = '0;
       valid = 0;
+      if (from_file[c] && pace[c] > 1 && vif.cycle % longint'(pace[c]) != 0) return;
       if (from_file[c]) begin
         string line;
         while (!file_done[c]) begin
@@ -413,6 +418,7 @@ package osd_tb_pkg;
             $fatal(
                 1, "stimulus %s line %0d: expected %0d words", cfg.stim[c], lines[c], 1 + 4 * cfg.p
             );
+          if (dense[c] && !valid) continue;
           break;
         end
       end else begin
@@ -658,7 +664,8 @@ package osd_tb_pkg;
               $sformatf(
               "lane %0d: status mod16 %0d, LLR superframe mod16 %0d", c, r.mod16, sf_sent_mod16[c]
               ));
-        if (!r.framed)
+        // a loss of lock in the superframe clears framed for its last beats
+        if (!r.framed && r.state == LOCK_TRACK)
           osd_log::fail($sformatf("lane %0d: a sent superframe reports framed clear", c));
         sf_sent_last[c] = 1'b0;
       end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
@@ -1868,6 +1875,46 @@ package osd_tb_pkg;
       check_reset_values();
     endtask
 
+    // The clear of a tracking context follows the TLAST of its open
+    // superframe by one cycle. A read of STATE has its access phase, and
+    // the lane a valid beat, in the first cycle after the clear.
+    task reset_first_cycle(int c);
+      bit              [31:0] rdata;
+      bit                     err;
+      int unsigned            waits;
+      longint unsigned        tlast;
+      longint unsigned        limit = vif.cycle + 2 * sf_cycles();
+      do @(negedge vif.clk); while (!(vif.llr_tvalid[c] && vif.llr_tlast[c]) && vif.cycle < limit);
+      if (!(vif.llr_tvalid[c] && vif.llr_tlast[c])) begin
+        osd_log::fail($sformatf("resets: no TLAST on context %0d after its soft reset", c));
+        return;
+      end
+      tlast = vif.cycle;
+      fork
+        begin
+          automatic int lane = c;
+          automatic longint unsigned at = tlast + 2;
+          wait_until(at);
+          #1;
+          if (!vif.in_valid[lane])
+            osd_log::fail($sformatf("resets: no input beat on lane %0d in cycle %0d", lane, at));
+          @(negedge vif.clk);
+          #1;
+          drv.dense[lane] = 1'b0;
+        end
+      join_none
+      @(negedge vif.clk);
+      drv.dense[c] = 1'b1;
+      apb.access(1'b0, osd_regmap::ctx(c, osd_regmap::STATE), 32'h0, rdata, err, 1'b1, waits);
+      if (vif.cycle - 1 != tlast + 2) $fatal(1, "resets: transfer timing");
+      $display("RESET context %0d: TLAST in cycle %0d, STATE read in cycle %0d gives %0d, %0d wait states",
+               c, tlast, tlast + 2, rdata[2:0], waits);
+      if (err || waits != 0 || osd_lock_e'(rdata[2:0]) != LOCK_CMA)
+        osd_log::fail($sformatf(
+                      "resets: context %0d reads state %0d (PSLVERR %0d, %0d waits) in the first cycle after its clear",
+                      c, rdata[2:0], err, waits));
+    endtask
+
     task test_resets();
       bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
       longint unsigned start_beats[4];
@@ -1906,6 +1953,7 @@ package osd_tb_pkg;
         // tracking context: cleared when its open superframe ends, never cut
         control(c, 1'b1, mod16_of(c), 1'b1);
         wait_free(c);
+        reset_first_cycle(c);
         limit = vif.cycle + 2 * sf_cycles();
         do sample_state(c); while (seen_state[c] == LOCK_TRACK && vif.cycle < limit);
 
@@ -2150,6 +2198,149 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // buf_error: elastic-buffer underflow and overflow on one lane
+    // -------------------------------------------------------------------------
+    // The lane's case has a sample clock below the symbol clock, so the
+    // timing loop now and then takes one sample fewer than a beat brings.
+    // With the beats back to back the buffer then fills until it overflows.
+    // Run with +iso_variant=0 the lane is left alone, and that run writes
+    // the reference streams of context +iso_ctx.
+    longint unsigned buf_sts_seen;
+    int              buf_flagged;
+
+    // status records of the lane since the last call: the buffer flag is
+    // counted, and the watchdog must never show
+    function void buf_status(int c);
+      if (sb.sts_beats[c] == buf_sts_seen) return;
+      buf_sts_seen = sb.sts_beats[c];
+      if (sb.prev_sts[c].err_flags[0]) buf_flagged++;
+      if (sb.prev_sts[c].err_flags[1])
+        osd_log::fail($sformatf("buf_error: context %0d reports a watchdog expiry", c));
+    endfunction
+
+    // a starved lane waits for its samples: no flag, no loss of lock
+    task buf_underflow(int c, int lock_count, int lol_count);
+      int        lc, lol, att, fail;
+      bit [31:0] v;
+      drv.pace[c] = 1000;
+      wait_cycles(3000);
+      drv.pace[c] = 3;
+      wait_cycles(3 * sf_cycles());
+      drv.pace[c] = 1;
+      buf_status(c);
+      sample_state(c);
+      read_counts(c, lc, lol, att, fail);
+      apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      $display("UNDERFLOW context %0d: %s, lock_count %0d, lol_count %0d, INT_STATUS %02h, %0d flagged records",
+               c, seen_state[c].name(), lc, lol, v[5:0], buf_flagged);
+      if (seen_state[c] != LOCK_TRACK || lc != lock_count || lol != lol_count)
+        osd_log::fail($sformatf("buf_error: context %0d lost lock while starved", c));
+      if (v[1] || v[3] || v[4] || buf_flagged != 0)
+        osd_log::fail($sformatf("buf_error: context %0d flags an error while starved", c));
+    endtask
+
+    // beats back to back until the buffer-error cause, then the flag, the
+    // loss of lock and the return to TRACK
+    task buf_overflow(int c, int lock_count, int lol_count, int attempts);
+      int              lc, lol, att, fail;
+      bit       [31:0] v;
+      longint unsigned start = vif.cycle;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned limit = vif.cycle + 16 * sf_cycles();
+      longint unsigned cut_before = sb.cut_sfs[c];
+      drv.dense[c] = 1'b1;
+      do begin
+        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        buf_status(c);
+      end while (!v[3] && vif.cycle < limit);
+      drv.dense[c] = 1'b0;
+      if (!v[3]) begin
+        osd_log::fail($sformatf("buf_error: no buffer error in %0d cycles of back-to-back beats",
+                                vif.cycle - start));
+        return;
+      end
+      wait_cycles(4);
+      apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      sample_state(c);
+      read_counts(c, lc, lol, att, fail);
+      $display("OVERFLOW context %0d: cause after %0d cycles of back-to-back beats, %s, lock_count %0d, lol_count %0d, attempts %0d, INT_STATUS %02h, irq %0d",
+               c, vif.cycle - start, seen_state[c].name(), lc, lol, att, v[5:0], vif.irq);
+      if (!v[1] || !v[3] || !vif.irq)
+        osd_log::fail($sformatf("buf_error: INT_STATUS %02h, irq %0d after the overflow", v[5:0],
+                                vif.irq));
+      if (seen_state[c] == LOCK_TRACK || lc != lock_count || lol != lol_count + 1 ||
+          att != attempts + 1)
+        osd_log::fail($sformatf("buf_error: the overflow did not count one loss of lock"));
+
+      // the superframe being sent runs to its end, and one record has the flag
+      limit = vif.cycle + 2 * sf_cycles();
+      while (buf_flagged == 0 && vif.cycle < limit) begin
+        @(negedge vif.clk);
+        buf_status(c);
+      end
+      $display("OVERFLOW context %0d: %0d status records with the buffer flag, %0d superframes cut",
+               c, buf_flagged, sb.cut_sfs[c] - cut_before);
+      if (buf_flagged != 1)
+        osd_log::fail($sformatf("buf_error: %0d status records with the buffer flag", buf_flagged));
+      if (sb.cut_sfs[c] != cut_before)
+        osd_log::fail("buf_error: the overflow cut the superframe being sent");
+
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 32768, symbols);
+      if (symbols[c] < 0)
+        osd_log::fail($sformatf("buf_error: context %0d not in TRACK again within 32768 symbols", c));
+      else $display("ACQ context %0d: TRACK again after %0d symbols from the overflow", c, symbols[c]);
+    endtask
+
+    task test_buf_error();
+      int              c = 0;
+      int              variant = 0;
+      int              sfs = 24;
+      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned stop_at;
+      int              lc, lol, att, fail;
+      void'($value$plusargs("buf_ctx=%d", c));
+      void'($value$plusargs("iso_variant=%d", variant));
+      void'($value$plusargs("sfs=%d", sfs));
+      enable_set(all, start_beats);
+      wait_track(all, '0, start_beats, 65536, symbols);
+      for (int o = 0; o < cfg.nsc; o++)
+        if (symbols[o] < 0) begin
+          osd_log::fail($sformatf("buf_error: context %0d not in TRACK", o));
+          return;
+        end
+
+      // both runs end at the same cycle
+      stop_at = vif.cycle + longint'(sfs) * sf_cycles();
+      if (variant != 0) begin
+        apb.write(osd_regmap::ctx(c, osd_regmap::INT_ENABLE), 32'h1a);
+        apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+        read_counts(c, lc, lol, att, fail);
+        buf_sts_seen = sb.sts_beats[c];
+        buf_flagged  = 0;
+        buf_underflow(c, lc, lol);
+        buf_overflow(c, lc, lol, att);
+        if (vif.cycle > stop_at)
+          osd_log::fail($sformatf("buf_error: the scenario ran past the end of the reference run"));
+      end
+      wait_until(stop_at);
+
+      for (int o = 0; o < cfg.nsc; o++) begin
+        if (o == c) continue;
+        sample_state(o);
+        read_counts(o, lc, lol, att, fail);
+        if (seen_state[o] != LOCK_TRACK || lc != 1 || lol != 0)
+          osd_log::fail($sformatf("buf_error: context %0d %s, lock_count %0d, lol_count %0d", o,
+                                  seen_state[o].name(), lc, lol));
+      end
+      if (sb.uncovered() != 0)
+        osd_log::fail($sformatf("%0d stream beats not compared with the model", sb.uncovered()));
+    endtask
+
+    // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task run();
@@ -2179,6 +2370,7 @@ package osd_tb_pkg;
         "sync_thresh":       test_sync_thresh();
         "lol_irq":           test_lol_irq();
         "foe_fail":          test_foe_fail();
+        "buf_error":         test_buf_error();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);

@@ -8,10 +8,10 @@
 
 Each parameter set of the list is built once.  Case files are made by
 dv/tests/gen_cases.py for that set in the build folder, 10 superframes long
-unless +case_superframes=<n> is given.  The isolation test runs once to
-write the chosen context's streams, then once for every variant of
-+iso_variants (1 unless given), each disturbing the other contexts and
-comparing.  A test passes when its log has a
+unless +case_superframes=<n> is given.  The isolation test, and every test
+that names +iso_ctx=<c>, runs once to write context c's streams, then once
+for every variant of +iso_variants (1 unless given), each disturbing the
+other contexts and comparing.  A test passes when its log has a
 line "TEST PASSED"; every other outcome fails.  A test marked "known" in
 the list is a listed known issue: its failure is printed but does not fail
 the run.
@@ -199,7 +199,7 @@ def main():
         if folder is not None:
             args.append(f"+case_dir={folder}")
         log = out / f"{name}.log"
-        if "+test=isolation" in args:
+        if "+test=isolation" in args or any(a.startswith("+iso_ctx=") for a in args):
             # one reference run, then every disturbed variant against it
             dump = out / f"{name}.ref.txt"
             variants = ["1"]

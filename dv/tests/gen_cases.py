@@ -223,6 +223,14 @@ CASES = {
         dict(seed=2902, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=-80e6, start_symbol=6300),
     ]),
+    # subcarrier 0 sampled slow by 100 ppm, so back-to-back beats overflow
+    # its elastic buffer
+    "buf_overflow": dict(superframes=30, subcarriers=[
+        dict(seed=3101, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-150e6, ppm=-100.0, timing=0.7, start_symbol=4300),
+        dict(seed=3102, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=80e6, start_symbol=900),
+    ]),
     "mod_change": dict(superframes=8, subcarriers=[
         dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
