@@ -126,6 +126,10 @@ are listed below.
    * - ``lol_irq``
      - loss-of-lock cause, ``irq`` and W1C over several outages, the last
        with ``lol_count`` held at 65,535
+   * - ``iso_mod``
+     - a tracking context changes from QPSK to 16QAM at its superframe
+       boundary with its measured gain kept and no loss of lock, while a
+       neighbour's streams stay bit-identical to a run without the change
    * - ``buf_error``
      - a starved lane keeps TRACK with no flag, and an elastic-buffer
        overflow from back-to-back beats sets the status flag and the
@@ -161,11 +165,11 @@ below. A figure in any document names the make target that measured it.
    * - fixed-point penalty per subcarrier
      - output SNR within 0.3 dB of the floating-point model
      - ``fxp_*`` and ``corner_long_gaps`` (``fxp_penalty.py`` on the status
-       dumps)
+       dumps), 16QAM alone in ``fxp_offset_16qam``
    * - 16QAM BER, zero linewidth
      - within 0.5 dB of AWGN theory at 1e-2
-     - ``make test-py`` (model), ``ber_16qam`` (RTL, ``llr_ber.py`` on the
-       LLR dump)
+     - ``make test-py`` (model), ``ber_16qam`` and ``ber_16qam_r1`` (RTL,
+       ``llr_ber.py`` on the LLR dump)
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,

@@ -213,6 +213,7 @@ package osd_tb_pkg;
     static bit [11:0] CMA_UPDATES  = 12'h24;
     static bit [11:0] SYNC_UPDATES = 12'h28;
     static bit [11:0] SYNC_THRESH  = 12'h2c;
+    static bit [11:0] STEPS_16QAM  = 12'h34;
     static bit [11:0] STATE        = 12'h40;
     static bit [11:0] NCO_WORD     = 12'h44;
     static bit [11:0] FOE_WORD     = 12'h48;
@@ -637,8 +638,11 @@ package osd_tb_pkg;
       osd_status_t r = b.rec;
       sts_beats[c]++;
 
-      if (r.reserved_hi != 0 || r.reserved_lo != 0 || r.err_flags[7:3] != 0)
+      if (r.reserved_lo != 0 || r.err_flags[7:3] != 0)
         osd_log::fail($sformatf("lane %0d: status reserved bits set %h", c, r));
+      // every cycle in CMA restarts the gain
+      if (r.state == LOCK_CMA && r.gain != 16'h4000)
+        osd_log::fail($sformatf("lane %0d: gain %h in a CMA status record", c, r.gain));
       if (r.state > LOCK_BACKOFF)
         osd_log::fail($sformatf("lane %0d: status state %0d", c, r.state));
       if (r.hdr_matches > 128)
@@ -1117,6 +1121,7 @@ package osd_tb_pkg;
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_3600, {n, "CMA_THRESH"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 800, {n, "CMA_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), 32'h00c8_00c8, {n, "SYNC_UPDATES"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), 32'h0907_0006, {n, "STEPS_16QAM"});
         check_reg(osd_regmap::ctx(c, osd_regmap::STATE), 0, {n, "STATE"});
         check_reg(osd_regmap::ctx(c, osd_regmap::NCO_WORD), 0, {n, "NCO_WORD"});
         check_reg(osd_regmap::ctx(c, osd_regmap::FOE_WORD), 0, {n, "FOE_WORD"});
@@ -2341,6 +2346,95 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // iso_mod: QPSK to 16QAM on a tracking context, its neighbours unchanged
+    // -------------------------------------------------------------------------
+    // Context +mod_ctx plays a leaf that turns to 16QAM at superframe 5 of
+    // its stream (case mod_change), and with +iso_variant=1 the new
+    // modulation is applied half a superframe before. The run without the
+    // change writes the reference streams of context +iso_ctx. The chained
+    // model checks that the gain-scaled levels and the 16QAM scale and
+    // steps take effect with the first superframe copied after the write.
+    task test_iso_mod();
+      int              c = 0;
+      int              variant = 0;
+      int              sfs = 4;
+      int              lc0, lol0, att0, fail0, lc, lol, att, fail;
+      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned change_symbol = 5 * 8192;
+      longint unsigned stop_at;
+      longint unsigned sts_seen;
+      int              qpsk_sfs = 0;
+      int              qam_sfs = 0;
+      bit              back = 1'b0;
+      bit       [15:0] qpsk_gain = 16'h4000;
+      bit       [15:0] qam_gain = 16'h4000;
+      void'($value$plusargs("mod_ctx=%d", c));
+      void'($value$plusargs("iso_variant=%d", variant));
+      void'($value$plusargs("sfs=%d", sfs));
+
+      enable_set(all, start_beats);
+      wait_track(all, '0, start_beats, 65536, symbols);
+      for (int o = 0; o < cfg.nsc; o++)
+        if (symbols[o] < 0) begin
+          osd_log::fail($sformatf("iso_mod: context %0d not in TRACK", o));
+          return;
+        end
+      if (symbols_since(c, 0) + 4096 > change_symbol) begin
+        osd_log::fail($sformatf("iso_mod: context %0d tracked after symbol %0d, too late for the change",
+                                c, symbols_since(c, 0)));
+        return;
+      end
+      read_counts(c, lc0, lol0, att0, fail0);
+      while (symbols_since(c, 0) < change_symbol - 4096) @(negedge vif.clk);
+      stop_at = vif.cycle + longint'(sfs) * sf_cycles();
+      if (variant == 0) begin
+        wait_until(stop_at);
+        return;
+      end
+
+      // QPSK records, then 16QAM records from the first copied superframe on
+      osd_log::note($sformatf("iso_mod: 16QAM for context %0d", c));
+      sts_seen = sb.sts_beats[c];
+      control(c, 1'b1, 1'b1);
+      while (vif.cycle < stop_at) begin
+        @(negedge vif.clk);
+        if (sb.sts_beats[c] == sts_seen) continue;
+        sts_seen = sb.sts_beats[c];
+        $display("ISO_MOD context %0d: record %0d, state %0d, mod16 %0d, gain %h, SNR %0d/256 dB",
+                 c, sb.prev_sts[c].sf_count, sb.prev_sts[c].state, sb.prev_sts[c].mod16,
+                 sb.prev_sts[c].gain, $signed(sb.prev_sts[c].snr));
+        if (sb.prev_sts[c].mod16) begin
+          if (qam_sfs == 0) qam_gain = sb.prev_sts[c].gain;
+          qam_sfs++;
+        end else begin
+          if (qam_sfs != 0) back = 1'b1;
+          qpsk_sfs++;
+          qpsk_gain = sb.prev_sts[c].gain;
+        end
+      end
+
+      sample_state(c);
+      read_counts(c, lc, lol, att, fail);
+      $display("ISO_MOD context %0d: %s, %0d QPSK and %0d 16QAM records after the write, gain %h then %h",
+               c, seen_state[c].name(), qpsk_sfs, qam_sfs, qpsk_gain, qam_gain);
+      if (seen_state[c] != LOCK_TRACK || lc != lc0 || lol != lol0)
+        osd_log::fail($sformatf("iso_mod: context %0d lost lock at the modulation change", c));
+      if (qpsk_sfs != 1 || qam_sfs < 2 || back)
+        osd_log::fail($sformatf("iso_mod: %0d QPSK and %0d 16QAM records after the write, expected one QPSK record first",
+                                qpsk_sfs, qam_sfs));
+      // the measured gain is kept across the change, never restarted
+      if (qpsk_gain == 16'h4000 || qam_gain == 16'h4000)
+        osd_log::fail($sformatf("iso_mod: gain %h before and %h after the change, restarted", qpsk_gain,
+                                qam_gain));
+      if (!sb.sf_sent_mod16[c])
+        osd_log::fail($sformatf("iso_mod: context %0d sends no 16QAM superframe", c));
+      if (sb.uncovered() != 0)
+        osd_log::fail($sformatf("iso_mod: %0d stream beats not compared with the model", sb.uncovered()));
+    endtask
+
+    // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task run();
@@ -2371,6 +2465,7 @@ package osd_tb_pkg;
         "lol_irq":           test_lol_irq();
         "foe_fail":          test_foe_fail();
         "buf_error":         test_buf_error();
+        "iso_mod":           test_iso_mod();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);

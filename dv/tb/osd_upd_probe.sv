@@ -135,6 +135,8 @@ module osd_upd_probe
         iv[b+31] = int'(bank_rsp[c].active);
         iv[b+32] = int'(bank_rsp[c].swap_pending);
         iv[b+33] = int'(bank_rsp[c].load_ok);
+        iv[b+40] = int'(ctx_cfg[c].step_cma_16qam);
+        iv[b+41] = int'(ctx_cfg[c].step_dd_16qam);
         for (int q = 0; q < 2; q++)
         for (int p = 0; p < 2; p++)
         for (int k = 0; k < CFG.ntaps; k++) begin

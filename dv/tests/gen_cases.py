@@ -223,6 +223,13 @@ CASES = {
         dict(seed=2902, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=-80e6, start_symbol=6300),
     ]),
+    # 16QAM at 18 dB on both subcarriers, at offsets of both signs
+    "offset_16qam": dict(superframes=8, subcarriers=[
+        dict(seed=3201, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=250e6, rot_angle=0.7, timing=0.4, start_symbol=3500),
+        dict(seed=3202, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-300e6, rot_angle=1.4, start_symbol=7300),
+    ]),
     # subcarrier 0 sampled slow by 100 ppm, so back-to-back beats overflow
     # its elastic buffer
     "buf_overflow": dict(superframes=30, subcarriers=[

@@ -460,7 +460,10 @@ void Cpr::advance(const CprIn& in) {
     return;
   }
   if (in.valid) {
-    if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
+    if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) {
+      cfg_ = in.cfg;
+      if (in.cfg.mod16) cfg_.trk_step = in.cfg.trk_step_16qam;
+    }
     have_cfg_ = true;
     epoch_ = in.beat.tag.cfg_epoch;
     enter(in.beat, c);

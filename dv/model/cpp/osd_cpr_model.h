@@ -16,6 +16,7 @@ struct CprCfg {
   bool mod16 = false;
   uint32_t cpr_window = 32;
   uint32_t trk_step = 6;
+  uint32_t trk_step_16qam = 9;
   uint32_t ft_gain = 10;
   uint32_t slip_pilots = 3;
 };

@@ -40,6 +40,8 @@ struct CtxCfg {
   uint32_t step_cma = 0;
   uint32_t step_rde = 0;
   uint32_t step_dd = 0;
+  uint32_t step_cma_16qam = 0;
+  uint32_t step_dd_16qam = 0;
   uint32_t miss_limit = 0;
   uint32_t cma_thresh = 0;
   uint32_t cma_updates = 0;

@@ -11,21 +11,30 @@ namespace osd_model {
 // -----------------------------------------------------------------------------
 // Arithmetic
 // -----------------------------------------------------------------------------
-int Demap::metric(int64_t x, bool mod16, int b) {
+int Demap::metric(int64_t x, bool mod16, int b, int64_t boundary) {
   if (!mod16) return b < 2 ? static_cast<int>(3 * x) : 0;
   if (b < 2) {
-    if (x > 256) return static_cast<int>(2 * x - 256);
-    if (x < -256) return static_cast<int>(2 * x + 256);
+    if (x > boundary) return static_cast<int>(2 * x - boundary);
+    if (x < -boundary) return static_cast<int>(2 * x + boundary);
     return static_cast<int>(x);
   }
-  return static_cast<int>((x < 0 ? -x : x) - 256);
+  return static_cast<int>((x < 0 ? -x : x) - boundary);
 }
 
+// a non-zero product never rounds to a zero LLR
 int Demap::llr_value(int64_t m, uint32_t scale, bool* saturated) {
   int64_t v = m * static_cast<int64_t>(scale);
   int64_t shifted = (v + 2048 - (v < 0 ? 1 : 0)) >> 12;
   if (saturated) *saturated = shifted > 31 || shifted < -31;
+  if (shifted == 0) return v > 0 ? 1 : (v < 0 ? -1 : 0);
   return static_cast<int>(sat_sym(shifted, 31));
+}
+
+uint32_t Demap::gain_update(uint32_t gain, uint32_t a, uint32_t b, bool mod16) {
+  int64_t s = 128 * static_cast<int64_t>(static_cast<int32_t>(a)) - static_cast<int64_t>(gain) * b;
+  int k = mod16 ? 17 : 18;
+  int64_t g = static_cast<int64_t>(gain) + ((s + (int64_t(1) << (k - 1))) >> k);
+  return static_cast<uint32_t>(g < 0 ? 0 : (g > 65535 ? 65535 : g));
 }
 
 namespace {
@@ -77,7 +86,7 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
         acc.es += static_cast<uint64_t>((di * di + dq * dq) >> 14);
         for (int b = 0; b < 4; b++) {
           bool saturated = false;
-          llr_value(metric(b % 2 == 0 ? s.re : s.im, mod16, b), e.cfg.scale(), &saturated);
+          llr_value(metric(b % 2 == 0 ? s.re : s.im, mod16, b, e.cfg.boundary), e.cfg.scale(), &saturated);
           acc.sat = acc.sat || saturated;
         }
       }
@@ -96,6 +105,25 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
   acc.snr_thresh = e.cfg.snr_thresh;
 }
 
+// level d = 1 or 3 with the sign of x, terms d*x and d*d of every payload dimension
+void Demap::gain_terms(const Entry& e, int64_t& a, uint32_t& b) const {
+  a = 0;
+  b = 0;
+  for (int j = 0; j < p_; j++) {
+    if (!is_payload(e.beat.tag.beat_idx * p_ + j)) continue;
+    for (int q = 0; q < 2; q++) {
+      const Cplx& s = q == 0 ? e.beat.x[j] : e.beat.y[j];
+      for (int64_t x : {static_cast<int64_t>(s.re), static_cast<int64_t>(s.im)}) {
+        int64_t mag = x < 0 ? -x : x;
+        int64_t d = (e.cfg.mod16 && mag <= static_cast<int64_t>(e.cfg.boundary)) ? 1 : 3;
+        if (x < 0) d = -d;
+        a += d * x;
+        b += static_cast<uint32_t>(d * d);
+      }
+    }
+  }
+}
+
 LlrBeat Demap::llrs(const Entry& e) const {
   LlrBeat out;
   for (int j = 0; j < p_; j++) {
@@ -104,7 +132,8 @@ LlrBeat Demap::llrs(const Entry& e) const {
     for (int q = 0; q < 2; q++) {
       const Cplx& s = q == 0 ? e.beat.x[j] : e.beat.y[j];
       for (int b = 0; b < 4; b++)
-        out.llr[j][q][b] = llr_value(metric(b % 2 == 0 ? s.re : s.im, e.cfg.mod16, b), e.cfg.scale(), nullptr);
+        out.llr[j][q][b] =
+            llr_value(metric(b % 2 == 0 ? s.re : s.im, e.cfg.mod16, b, e.cfg.boundary), e.cfg.scale(), nullptr);
     }
   }
   out.mod16 = e.cfg.mod16;
@@ -147,6 +176,28 @@ DemapOut Demap::step(const DemapIn& in) {
   }
   err_buf_ = err_buf_ || in.buf_error;
   err_wd_ = err_wd_ || in.wd_expired;
+
+  // gain: update formed in cycle t + 6 of a LAST beat, accumulators at the end of t + 5
+  uint32_t gain_a = gain_a_;
+  uint32_t gain_b = gain_b_;
+  for (const Entry& e : pipe_) {
+    if (e.cycle + 6 == c && e.beat.tag.beat_idx == last_) {
+      gain_due_ = true;
+      gain_due_cycle_ = c + 2;
+      gain_due_value_ = gain_update(gain_, gain_a_, gain_b_, e.cfg.mod16);
+    }
+    if (e.cycle + 5 == c) {
+      int64_t ab;
+      uint32_t bb;
+      gain_terms(e, ab, bb);
+      if (e.beat.tag.sof) {
+        gain_a = 0;
+        gain_b = 0;
+      }
+      gain_a = static_cast<uint32_t>(static_cast<int64_t>(gain_a) + ab);
+      gain_b = (gain_b + bb) & ((1u << 21) - 1);
+    }
+  }
 
   // stage 5: counts and energies
   for (const Entry& e : pipe_) {
@@ -245,7 +296,10 @@ DemapOut Demap::step(const DemapIn& in) {
       open_ = false;
     }
     if (in.valid) {
-      if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) cfg_ = in.cfg;
+      if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) {
+        cfg_ = in.cfg;
+        cfg_.boundary = boundary_of(gain_);
+      }
       have_cfg_ = true;
       epoch_ = in.beat.tag.cfg_epoch;
       Entry e;
@@ -263,6 +317,22 @@ DemapOut Demap::step(const DemapIn& in) {
       win_ = Acc();
     }
   }
+
+  // gain registers at the end of the cycle; a hold wins and cancels a due update
+  if (in.clear || in.state == 0 || in.state == 1) {
+    gain_ = GAIN_START;
+    gain_a_ = 0;
+    gain_b_ = 0;
+    gain_due_ = false;
+  } else {
+    gain_a_ = gain_a;
+    gain_b_ = gain_b;
+    if (gain_due_ && gain_due_cycle_ == c) {
+      gain_ = gain_due_value_;
+      gain_due_ = false;
+    }
+  }
+  if (ended && sts_pending_) sts_next_.gain = gain_;
   cycle_++;
   return out;
 }

@@ -18,6 +18,7 @@ struct DemapCfg {
   uint32_t llr_scale_16qam = 32;
   int32_t snr_thresh = 0x0a00;
   uint32_t hdr_thresh = 0x60;
+  uint32_t boundary = 256;        // 16QAM boundary T, from the gain at the take
   uint32_t scale() const { return mod16 ? llr_scale_16qam : llr_scale; }
 };
 
@@ -61,9 +62,12 @@ class Demap {
   void reset();
 
   // arithmetic, public for the self-test
-  static int metric(int64_t x, bool mod16, int b);
+  static int metric(int64_t x, bool mod16, int b, int64_t boundary = 256);
   static int llr_value(int64_t metric, uint32_t scale, bool* saturated);
   static int32_t snr_db(uint64_t ee, uint64_t es);
+  static uint32_t boundary_of(uint32_t gain) { return ((gain + 32) >> 6) & 0x7ff; }
+  static uint32_t gain_update(uint32_t gain, uint32_t a, uint32_t b, bool mod16);
+  uint32_t gain() const { return gain_; }
 
  private:
   struct Acc {
@@ -87,6 +91,7 @@ class Demap {
   };
 
   void accumulate(const Entry& e, Acc& acc, bool count_frame) const;
+  void gain_terms(const Entry& e, int64_t& a, uint32_t& b) const;
   LlrBeat llrs(const Entry& e) const;
   StatusRecord status(bool cut, const Acc& snap, const DemapIn& in);
 
@@ -115,6 +120,17 @@ class Demap {
   uint32_t win_seq_ = 0;
   uint32_t win_count_ = 0;
   Acc win_;
+
+  // output gain, section 4.3 of the unit document
+  uint32_t gain_ = GAIN_START;
+  uint32_t gain_a_ = 0;            // 32 bits, modulo 2^32
+  uint32_t gain_b_ = 0;            // 21 bits, modulo 2^21
+  bool gain_due_ = false;          // update of a LAST beat between t + 6 and t + 8
+  uint64_t gain_due_cycle_ = 0;
+  uint32_t gain_due_value_ = 0;
+
+ public:
+  static constexpr uint32_t GAIN_START = 0x4000;
 };
 
 }  // namespace osd_model

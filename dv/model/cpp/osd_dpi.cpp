@@ -215,7 +215,7 @@ void osd_cpr_reset(int lane) {
 // Returns 0 when they match, bit 0 for a beat or reference difference and
 // bit 1 for an ft_word difference; the message says what differs.
 int osd_cpr_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int window,
-                 int trk_step, int ft_gain, int slip_pilots, int state, int clear, int cma_entry, int sync_valid, int sync_swap,
+                 int trk_step, int trk_step_16qam, int ft_gain, int slip_pilots, int state, int clear, int cma_entry, int sync_valid, int sync_swap,
                  int sync_quad_x, int sync_quad_y, int out_valid, int out_tag, const svBitVecVal* out_xs,
                  const svBitVecVal* out_ys, int out_quad_x, int out_quad_y, int out_slip, int ref_valid,
                  int ref_tag, const svBitVecVal* ref_rot, int ft_word) {
@@ -231,6 +231,7 @@ int osd_cpr_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBi
   in.cfg.mod16 = mod16 != 0;
   in.cfg.cpr_window = static_cast<uint32_t>(window);
   in.cfg.trk_step = static_cast<uint32_t>(trk_step);
+  in.cfg.trk_step_16qam = static_cast<uint32_t>(trk_step_16qam);
   in.cfg.ft_gain = static_cast<uint32_t>(ft_gain);
   in.cfg.slip_pilots = static_cast<uint32_t>(slip_pilots);
   in.state = static_cast<uint32_t>(state);
@@ -739,7 +740,9 @@ enum UpdInCtxField : int {
   UI_REF,  // [pick][pol] re, im: 8 values
   UI_ACTIVE = UI_REF + 8,
   UI_SWAP_PENDING,
-  UI_LOAD_OK
+  UI_LOAD_OK,
+  UI_STEP_CMA_16QAM = 40,
+  UI_STEP_DD_16QAM
 };
 
 enum UpdOutField : int {
@@ -813,6 +816,8 @@ int osd_upd_step(const int* iv, const int* wv, const int* ov, const int* tv) {
     const int* v = iv + UI_CTX + UI_STRIDE * c;
     osd_model::UpdCtxIn& ci = in.ctx[c];
     ci.cfg = decode_cfg(v);
+    ci.cfg.step_cma_16qam = static_cast<uint32_t>(v[UI_STEP_CMA_16QAM]);
+    ci.cfg.step_dd_16qam = static_cast<uint32_t>(v[UI_STEP_DD_16QAM]);
     ci.ctl.state = v[UI_STATE];
     ci.ctl.mode = v[UI_MODE];
     ci.ctl.clear = v[UI_CLEAR] != 0;

@@ -96,6 +96,7 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   c.cfg.mod16 = a.mod16;
   c.cfg.cpr_window = a.cpr_window;
   c.cfg.trk_step = a.trk_step;
+  c.cfg.trk_step_16qam = a.trk_step_16qam;
   c.cfg.ft_gain = a.ft_gain;
   c.cfg.slip_pilots = a.slip_pilots;
   c.state = static_cast<uint32_t>(in.ctl.state);
@@ -114,7 +115,7 @@ void pack_status(const StatusRecord& r, uint32_t out[4]) {
                 ((r.hdr_matches & 0xff) << 24);
   uint32_t w1 = (uint32_t(r.snr) & 0xffff) | ((r.slip_count & 0xffff) << 16);
   uint32_t w2 = (r.slips & 0xff) | ((r.err_flags & 0xff) << 8) | ((r.lock_count & 0xffff) << 16);
-  uint32_t w3 = r.lol_count & 0xffff;
+  uint32_t w3 = (r.lol_count & 0xffff) | ((r.gain & 0xffff) << 16);
   out[0] = w0;
   out[1] = w1;
   out[2] = w2;

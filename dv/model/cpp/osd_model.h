@@ -121,6 +121,7 @@ struct StatusRecord {
   uint32_t err_flags = 0;
   uint32_t lock_count = 0;
   uint32_t lol_count = 0;
+  uint32_t gain = 0x4000;
 };
 
 void pack_status(const StatusRecord& rec, uint32_t out[4]);

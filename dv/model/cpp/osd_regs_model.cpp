@@ -60,6 +60,7 @@ int Regs::ctx_reg(uint32_t offset) const {
     case 0x24: return R_CMA_UPDATES;
     case 0x28: return R_SYNC_UPDATES;
     case 0x2c: return R_SYNC_THRESH;
+    case 0x34: return R_STEPS_16QAM;
     default: return -1;
   }
 }
@@ -77,6 +78,7 @@ uint32_t Regs::ctx_mask(int reg) const {
     case R_CMA_UPDATES: return 0x00000fff;
     case R_SYNC_UPDATES: return 0x0fff0fff;
     case R_SYNC_THRESH: return 0x0000007f;
+    case R_STEPS_16QAM: return 0x1f1f001f;
     default: return 0;
   }
 }
@@ -94,6 +96,7 @@ Regs::Set Regs::ctx_reset() const {
   s[R_CMA_UPDATES] = 800;
   s[R_SYNC_UPDATES] = 0x00c800c8;
   s[R_SYNC_THRESH] = SYNC_THRESH_RESET;
+  s[R_STEPS_16QAM] = STEPS_16QAM_RESET;
   return s;
 }
 
@@ -124,6 +127,9 @@ ActiveCfg Regs::decode(const Set& s) const {
   a.rde_updates = s[R_SYNC_UPDATES] & 0xfff;
   a.dd_updates = (s[R_SYNC_UPDATES] >> 16) & 0xfff;
   a.sync_thresh = s[R_SYNC_THRESH] & 0x7f;
+  a.step_cma_16qam = s[R_STEPS_16QAM] & 0x1f;
+  a.step_dd_16qam = (s[R_STEPS_16QAM] >> 16) & 0x1f;
+  a.trk_step_16qam = (s[R_STEPS_16QAM] >> 24) & 0x1f;
   return a;
 }
 
@@ -179,6 +185,8 @@ RegsOut Regs::begin() const {
     k.step_cma = a.step_cma;
     k.step_rde = a.step_rde;
     k.step_dd = a.step_dd;
+    k.step_cma_16qam = a.step_cma_16qam;
+    k.step_dd_16qam = a.step_dd_16qam;
     k.miss_limit = a.miss_limit;
     k.cma_thresh = a.cma_thresh;
     k.cma_updates = a.cma_updates;

@@ -16,6 +16,7 @@ namespace osd_model {
 // -----------------------------------------------------------------------------
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
+constexpr uint32_t STEPS_16QAM_RESET = 0x09070006;
 
 // rounds that span the 131,072 symbols of 64 rounds of the default build
 constexpr uint32_t acq_window_reset(int p, int slot_cycles) {
@@ -31,6 +32,9 @@ struct ActiveCfg {
   uint32_t step_cma = 0;
   uint32_t step_rde = 0;
   uint32_t step_dd = 0;
+  uint32_t step_cma_16qam = 0;
+  uint32_t step_dd_16qam = 0;
+  uint32_t trk_step_16qam = 0;
   uint32_t tr_kp = 0;
   uint32_t tr_ki = 0;
   uint32_t tr_kp_acq = 0;
@@ -106,6 +110,7 @@ class Regs {
     R_CMA_UPDATES,
     R_SYNC_UPDATES,
     R_SYNC_THRESH,
+    R_STEPS_16QAM,
     R_COUNT
   };
   using Set = std::array<uint32_t, R_COUNT>;

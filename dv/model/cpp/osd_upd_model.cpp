@@ -268,7 +268,9 @@ UpdOut Upd::step(const UpdIn& in) {
       const Entry& e = it->second.entries[i];
       if (e.paired && e.nco_epoch == ctx_[c].epoch && ci.ctl.mode != MODE_IDLE && !ci.ctl.clear &&
           (i > 0 || !serve_cmd_)) {
-        int step = ci.ctl.mode == MODE_CMA ? ci.cfg.step_cma : (ci.ctl.mode == MODE_RDE ? ci.cfg.step_rde : ci.cfg.step_dd);
+        int step = ci.ctl.mode == MODE_RDE ? ci.cfg.step_rde
+                   : ci.ctl.mode == MODE_CMA ? (ci.cfg.mod16 ? ci.cfg.step_cma_16qam : ci.cfg.step_cma)
+                                             : (ci.cfg.mod16 ? ci.cfg.step_dd_16qam : ci.cfg.step_dd);
         issue(c, e, ci.ctl.mode, ci.cfg.mod16, step, t);
       }
     }

@@ -41,13 +41,35 @@ int main() {
   EXPECT_EQ(Demap::metric(-10, true, 2), -246);
   EXPECT_EQ(Demap::metric(384, true, 3), 128);
 
+  // gain-scaled boundary, section 4.3: T = (G + 32) >> 6
+  EXPECT_EQ(Demap::boundary_of(0x4000), 256u);
+  EXPECT_EQ(Demap::boundary_of(0x3d1f), 244u);  // 0.955: (15647 + 32) >> 6
+  EXPECT_EQ(Demap::metric(300, true, 0, 245), 355);
+  EXPECT_EQ(Demap::metric(-245, true, 1, 245), -245);
+  EXPECT_EQ(Demap::metric(-246, true, 1, 245), -247);
+  EXPECT_EQ(Demap::metric(245, true, 2, 245), 0);
+
+  // gain update: on the QPSK grid at gain g, A = 3 * 384 g * n and B = 9 n
+  // per dimension, S = B * (2^14 g - G), a step of B / 2^18 of the error
+  EXPECT_EQ(Demap::gain_update(0x4000, 3 * 384 * 100, 9 * 100, false), 0x4000u);
+  // B = 2^18 removes the whole error: 128 A = G_true B
+  EXPECT_EQ(Demap::gain_update(0x4000, 0x3d00 * 2048, 1u << 18, false), 0x3d00u);
+  // 16QAM halves the denominator
+  EXPECT_EQ(Demap::gain_update(0x4000, 0x3d00 * 1024, 1u << 17, true), 0x3d00u);
+  // clamped at zero
+  EXPECT_EQ(Demap::gain_update(0x0010, 0, 1u << 20, false), 0u);
+
   bool sat = false;
   EXPECT_EQ(Demap::llr_value(344, 32, &sat), 3);   // 11008 + 2048 >> 12
   EXPECT_EQ(sat, false);
   EXPECT_EQ(Demap::llr_value(64, 32, nullptr), 1);  // 2048 + 2048 = 4096, tie up
   EXPECT_EQ(Demap::llr_value(-64, 32, nullptr), -1);  // -2048 + 2047 >> 12 = -1, tie away
-  EXPECT_EQ(Demap::llr_value(-63, 32, nullptr), 0);
-  EXPECT_EQ(Demap::llr_value(63, 32, nullptr), 0);
+  // a non-zero metric rounds to +-1, never to zero
+  EXPECT_EQ(Demap::llr_value(-63, 32, nullptr), -1);
+  EXPECT_EQ(Demap::llr_value(63, 32, nullptr), 1);
+  EXPECT_EQ(Demap::llr_value(1, 32, nullptr), 1);
+  EXPECT_EQ(Demap::llr_value(0, 128, nullptr), 0);
+  EXPECT_EQ(Demap::llr_value(5, 0, nullptr), 0);
   EXPECT_EQ(Demap::llr_value(3 * 2047, 255, &sat), 31);
   EXPECT_EQ(sat, true);
   EXPECT_EQ(Demap::llr_value(-3 * 2048, 255, &sat), -31);
