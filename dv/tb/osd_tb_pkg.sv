@@ -2202,6 +2202,20 @@ package osd_tb_pkg;
       end
     endtask
 
+    // every context enabled at once and in TRACK within the four-at-once target
+    task enable_and_track(string test, output bit ok);
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      enable_set(4'((1 << cfg.nsc) - 1), start_beats);
+      wait_track(4'((1 << cfg.nsc) - 1), '0, start_beats, 65536, symbols);
+      ok = 1'b1;
+      for (int o = 0; o < cfg.nsc; o++)
+        if (symbols[o] < 0) begin
+          osd_log::fail($sformatf("%s: context %0d not in TRACK", test, o));
+          ok = 1'b0;
+        end
+    endtask
+
     // -------------------------------------------------------------------------
     // buf_error: elastic-buffer underflow and overflow on one lane
     // -------------------------------------------------------------------------
@@ -2302,21 +2316,14 @@ package osd_tb_pkg;
       int              c = 0;
       int              variant = 0;
       int              sfs = 24;
-      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      bit              ok;
       longint unsigned stop_at;
       int              lc, lol, att, fail;
       void'($value$plusargs("buf_ctx=%d", c));
       void'($value$plusargs("iso_variant=%d", variant));
       void'($value$plusargs("sfs=%d", sfs));
-      enable_set(all, start_beats);
-      wait_track(all, '0, start_beats, 65536, symbols);
-      for (int o = 0; o < cfg.nsc; o++)
-        if (symbols[o] < 0) begin
-          osd_log::fail($sformatf("buf_error: context %0d not in TRACK", o));
-          return;
-        end
+      enable_and_track("buf_error", ok);
+      if (!ok) return;
 
       // both runs end at the same cycle
       stop_at = vif.cycle + longint'(sfs) * sf_cycles();
@@ -2359,9 +2366,7 @@ package osd_tb_pkg;
       int              variant = 0;
       int              sfs = 4;
       int              lc0, lol0, att0, fail0, lc, lol, att, fail;
-      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      bit              ok;
       longint unsigned change_symbol = 5 * 8192;
       longint unsigned stop_at;
       longint unsigned sts_seen;
@@ -2374,13 +2379,8 @@ package osd_tb_pkg;
       void'($value$plusargs("iso_variant=%d", variant));
       void'($value$plusargs("sfs=%d", sfs));
 
-      enable_set(all, start_beats);
-      wait_track(all, '0, start_beats, 65536, symbols);
-      for (int o = 0; o < cfg.nsc; o++)
-        if (symbols[o] < 0) begin
-          osd_log::fail($sformatf("iso_mod: context %0d not in TRACK", o));
-          return;
-        end
+      enable_and_track("iso_mod", ok);
+      if (!ok) return;
       if (symbols_since(c, 0) + 4096 > change_symbol) begin
         osd_log::fail($sformatf("iso_mod: context %0d tracked after symbol %0d, too late for the change",
                                 c, symbols_since(c, 0)));
