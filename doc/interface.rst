@@ -309,6 +309,15 @@ QPSK, ``b`` = 0, 1 are those of ``i`` and ``q``, and ``b`` = 2, 3 are zero.
 An LLR is positive when the bit is more likely 0, in two's complement,
 saturated to -31 to +31.
 
+An LLR is zero only when its symbol lies on a decision boundary. A non-zero
+metric is never rounded to a zero LLR but to +1 or -1, so a zero LLR means
+that the symbol dimension is exactly 0, or for ``i0`` and ``q0`` exactly the
+16QAM boundary, which lies within half an LSB of twice the lane's measured
+output gain times D. The 16QAM reference levels are the grid levels scaled
+by that gain, which ``osd_demap`` measures on the payload of every
+superframe and reports in the status record. The formulas are given in the
+``osd_demap`` unit document (section 4).
+
 .. list-table:: LLR TUSER
    :header-rows: 1
 
@@ -397,8 +406,9 @@ LLR stream. ``sts_tlast`` is high on every status beat.
      - ``lol_count``
      - losses of lock, saturating
    * - 127:112
-     - reserved
-     - zero
+     - ``gain``
+     - measured output gain after the superframe, unsigned Q2.14
+       (``0x4000`` is 1.0), ``0x4000`` from every entry to CMA
 
 9 Shared engine service
 =======================

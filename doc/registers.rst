@@ -251,6 +251,12 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - 6:0
      - ``sync_thresh``, header symbols to match of 64
      - 48
+   * - 0x34
+     - ``STEPS_16QAM``
+     - SH
+     - 4:0, 20:16, 28:24
+     - ``step_cma_16qam``, ``step_dd_16qam``, ``trk_step_16qam``
+     - 0x09070006
    * - 0x40
      - ``STATE``
      - RO
@@ -310,7 +316,15 @@ The status registers show ``sts[c]`` of the current cycle. The reset
 values of the engine steps and loop gains are starting points, and the
 scale of ``cma_thresh``, ``FOE_THRESH`` and the loop gains is set by the
 consuming units. ``osd_demap`` applies ``llr_scale_16qam`` to beats
-demapped as 16QAM and ``llr_scale_qpsk`` to QPSK beats. The header search
+demapped as 16QAM and ``llr_scale_qpsk`` to QPSK beats. In the same way a
+context whose active ``mod16`` is set uses the steps of ``STEPS_16QAM`` in
+place of ``step_cma``, ``step_dd`` and ``trk_step``: ``osd_upd`` selects the
+step of an update by the active ``mod16`` of its context, and ``osd_cpr``
+takes ``trk_step`` with the rest of its control set. RDE runs for 16QAM
+only, so ``step_rde`` has no second copy. The 16QAM tracker step resets one
+step smaller than that of QPSK, because the tracker's adaptation noise
+costs 16QAM about 0.1 dB at a BER of 1e-2 (``osd_demap`` unit document,
+section 4.4). The header search
 of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
 symbols match.
 

@@ -7,17 +7,26 @@ osd_demap LLRs, SNR and stream framing
 
 ``osd_demap`` turns the phase-corrected beats of one lane into the LLR stream
 and the status stream of its context. It computes max-log LLRs for every
-symbol of every beat, measures the EVM-based SNR of every superframe and of
-the short window that qualifies TRACK, counts header matches and pilot slips,
-and frames the two output streams.
+symbol of every beat, measures the output gain and the EVM-based SNR of every
+superframe and the SNR of the short window that qualifies TRACK, counts header
+matches and pilot slips, and frames the two output streams.
+
+The equalizer and the polarization tracker settle to the MMSE solution,
+whose gain lies below one by about the noise to signal ratio (0.955 at
+13.9 dB). The 16QAM reference levels are therefore scaled by the lane's own
+measured output gain, so that the inner decision boundaries follow the
+symbols. The gain is measured by decision-directed averaging over the
+payload of every superframe of either modulation, and it changes only at the
+lane's superframe ends.
 
 The unit is an eight-stage pipeline with no stall. Metrics and errors are
 formed in stage 1, scale products and squares in stage 2, rounding and the
 symbol energies in stage 3, the beat energy in stages 4 and 5, the superframe
 and window accumulators in stage 6, decibels in stage 7, and framing and the
 SNR result in stage 8. ``osd_demap_sym`` holds stages 1 to 3 of one
-symbol and polarization, ``osd_demap_acc`` stages 6 and 7, and
-``osd_demap_db`` one energy-to-decibel conversion. A beat that is valid on
+symbol and polarization, ``osd_demap_acc`` stages 6 and 7,
+``osd_demap_db`` one energy-to-decibel conversion and ``osd_demap_gain``
+the gain accumulators and the gain register. A beat that is valid on
 ``cpr_beat`` in cycle ``t`` (stage 0) leaves on ``llr`` in cycle
 ``t + DEMAP_LAT`` (``DEMAP_LAT`` = 8) when its superframe is sent, and the
 status beat of a superframe ending in cycle ``e`` is valid in cycle
@@ -77,11 +86,13 @@ The ports are listed below.
 =============
 
 The unit holds one copy of ``mod16``, the LLR scale of that modulation
-(section 4.2), ``snr_thresh`` and ``hdr_thresh``. A valid beat takes
-``ctx_cfg`` into the copy when it has ``tag.sof`` set, when its
-``tag.cfg_epoch`` differs from that of the previous valid beat, or when it
-is the first valid beat after reset or a clear. That beat and every later
-beat use the copy, and each beat carries its fields through the pipeline.
+(section 4.2), the 16QAM boundary ``T`` (section 4.3), ``snr_thresh`` and
+``hdr_thresh``. A valid beat takes ``ctx_cfg`` into the copy when it has
+``tag.sof`` set, when its ``tag.cfg_epoch`` differs from that of the
+previous valid beat, or when it is the first valid beat after reset or a
+clear. ``T`` is formed from the gain register ``G`` in the cycle of the
+take. That beat and every later beat use the copy, and each beat carries
+its fields through the pipeline.
 
 4 LLRs
 ======
@@ -89,8 +100,9 @@ beat use the copy, and each beat carries its fields through the pipeline.
 4.1 Metrics
 -----------
 
-Let ``x`` be the I or the Q part of a symbol (12-bit signed, D = 128). The
-metrics, in the units of ``x``, are the max-log LLRs divided by ``4D``.
+Let ``x`` be the I or the Q part of a symbol (12-bit signed, D = 128) and
+``T`` the boundary of the beat's copy. The metrics, in the units of ``x``,
+are given below.
 
 .. list-table:: Metrics
    :header-rows: 1
@@ -106,11 +118,16 @@ metrics, in the units of ``x``, are the max-log LLRs divided by ``4D``.
      - 0
    * - 16QAM
      - 0 (``i1``), 1 (``q1``)
-     - ``x`` when ``|x| <= 256``, ``2x - 256`` when ``x > 256``, ``2x + 256``
-       when ``x < -256``, of I, of Q
+     - ``x`` when ``|x| <= T``, ``2x - T`` when ``x > T``, ``2x + T``
+       when ``x < -T``, of I, of Q
    * - 16QAM
      - 2 (``i0``), 3 (``q0``)
-     - ``|x| - 256`` of I, of Q
+     - ``|x| - T`` of I, of Q
+
+For the levels ``±gD`` and ``±3gD`` with ``T = 2gD`` the 16QAM metrics are
+the max-log LLRs divided by ``4gD``, so the gain moves the boundaries but
+not the scale of the LLRs. The QPSK metrics are the max-log LLRs divided by
+``4D``. ``m`` fits in 14 bits signed.
 
 4.2 Scale, rounding and saturation
 ----------------------------------
@@ -119,28 +136,166 @@ The scale ``s`` is the unsigned ``llr_scale_16qam`` (Q3.5) for a beat whose
 ``mod16`` is set and ``llr_scale_qpsk`` (Q3.5) otherwise, so the bit that
 selects the metrics of section 4.1 also selects the scale. The scale is
 chosen when the control set is taken, from the ``ctx_cfg`` values of that
-beat. With ``v = m·s`` the LLR is
+beat. With ``v = m·s`` and
 
-``L = clip((v + 2048 - [v < 0]) >>> 12, -31, +31)``
+``R = (v + 2048 - [v < 0]) >>> 12``
 
-where ``>>>`` is an arithmetic shift, so the value is ``m·s/4096`` rounded to
-the nearest integer with ties away from zero. A scale of 32 gives an LLR of
-``m/128``. An LLR is saturated when the shifted value lies outside -31 to
-+31. LLRs are computed for every symbol position, header and pilot included,
-with the beat's modulation, and placed at bit ``48j + 24q + 6b``.
+where ``>>>`` is an arithmetic shift, the LLR is
+
+* ``clip(R, -31, +31)`` when ``R`` is not zero,
+* ``+1`` when ``R`` is zero and ``v > 0``, and ``-1`` when ``R`` is zero and
+  ``v < 0``,
+* zero when ``v`` is zero.
+
+``R`` is ``m·s/4096`` rounded to the nearest integer with ties away from
+zero. Rounding never gives a zero LLR to a non-zero metric, so an LLR is
+zero only when ``s`` is zero or the symbol lies exactly on a decision
+boundary (``x = 0``, or ``|x| = T`` for ``i0`` and ``q0``), and ``T`` lies
+within half an LSB of the exact boundary ``2gD``. The sign of an LLR is
+therefore the hard decision against the gain-scaled levels at every scale.
+An LLR is saturated when ``R`` lies outside -31 to +31. LLRs are computed
+for every symbol position, header and pilot included, with the beat's
+modulation, and placed at bit ``48j + 24q + 6b``.
 
 The reset values are 32 (1.0) for QPSK and 128 (4.0) for 16QAM. On its
 point (``|x| = 384``) a QPSK symbol gives an LLR of 9 at 1.0. On the 16QAM
-points the metrics have a magnitude of 128, except ``i1`` and ``q1`` of the
-outer points with 512, which give LLRs of only 1 and 4 at 1.0. Over 14 to
-20 dB of Es/N0 the noise per dimension has a standard deviation of 57 to 29
-(0.45 D to 0.22 D). At 1.0 an LLR is zero
-when ``|m| <= 63``, so a noise of half of D toward a decision boundary,
-1.1 standard deviations at 14 dB, already zeroes it. At 4.0 the points give
-LLRs of 4 and 16, an LLR is zero only for ``|m| <= 15``, and the largest
-LLR saturates only from ``|x| = 632`` on, which needs 248 of noise on an
-outer point (4.3 standard deviations at 14 dB). The outer points then use
-about half of the 6-bit range and keep the rest for the noise.
+points at unit gain the metrics have a magnitude of 128, except ``i1`` and
+``q1`` of the outer points with 512, which give LLRs of 4 and 16 at 4.0.
+The largest LLR then saturates only from ``|x| = 632`` on, which needs 248
+of noise on an outer point (4.3 standard deviations at 14 dB), and the
+outer points use about half of the 6-bit range. Because the sign of an LLR
+does not depend on the scale, the scale sets only the soft resolution, and
+the breakdown of section 4.4 measures no BER change from it.
+
+4.3 Output gain
+---------------
+
+The gain register ``G`` (16-bit unsigned, Q2.14, ``0x4000`` is 1.0) holds
+the lane's measured output gain ``g``. Its start value is ``G0 = 0x4000``.
+The boundary of a copy is
+
+``T = (G + 32) >> 6``
+
+an 11-bit unsigned value, which is ``2gD`` rounded to the nearest integer.
+
+Every symbol dimension ``x`` of a beat gets a level ``d`` for the gain
+measurement. For a beat whose ``mod16`` is clear ``d = 3``, and for a beat
+whose ``mod16`` is set ``d = 3`` when ``|x| > T`` and ``d = 1`` otherwise,
+with ``T`` of the beat's copy. ``d`` takes the sign of ``x``, and ``x = 0``
+counts as positive. The terms of a dimension are ``a = d·x`` and
+``b = d²``. The beat sums ``Ab`` (20-bit signed) and ``Bb`` (9-bit unsigned)
+add the terms of both dimensions of both outputs of every payload symbol
+(section 5) of the beat.
+
+The accumulators ``A`` (32-bit, two's complement, modulo ``2^32``) and
+``B`` (21-bit unsigned, modulo ``2^21``) are updated at the end of cycle
+``t + 5`` by the beat that was valid in stage 0 in cycle ``t`` and has not
+been dropped by a clear. A beat with ``sof`` set loads ``A = Ab`` and
+``B = Bb``, and any other beat adds ``Ab`` to ``A`` and ``Bb`` to ``B``. In
+cycle ``t + 6`` the accumulators therefore include the beat. They cover
+payload symbols of either modulation.
+
+The register is updated by a beat with ``beat_idx = LAST`` that was valid
+in stage 0 in cycle ``t`` and has not been dropped by a clear, whether or not
+its superframe is sent, unless a hold (below) occurs in cycle ``t + 6``,
+``t + 7`` or ``t + 8``. With ``A``, ``B`` and ``G`` of cycle ``t + 6``,
+
+.. code-block:: text
+
+   S = 128*A - G*B                        40-bit signed, exact
+   k = 17 if the beat's mod16 is set, 18 otherwise
+   G = min(max(G + ((S + 2^(k-1)) >>> k), 0), 65535)
+
+at the end of cycle ``t + 8``, which is the cycle in which ``sf_closed``
+reports the superframe end. A superframe ended by a closing beat does not
+update ``G``.
+
+In every cycle in which ``ctl.clear`` is high or ``ctl.state`` is OFF or
+CMA, ``G`` takes ``G0`` and ``A`` and ``B`` take zero at the end of the
+cycle, winning over an update or an accumulation in the same cycle. Every
+entry to CMA therefore restarts the gain from ``G0``, and the first update
+after CMA uses only beats that arrived after it. The gain depends on the
+lane's own beats, state and clear alone.
+
+With ``x = gD·d`` plus noise, ``S`` has the mean ``B·(2^14·g - G)``, so an
+update removes the fraction ``B/2^k`` of the gain error. A whole superframe
+has 31,496 payload dimensions, with ``B`` of 283,464 for QPSK and about
+157,500 for 16QAM, which gives a fraction of 1.08 and 1.20. The error of
+``G`` therefore falls by a factor of 5 or more at every superframe end, and
+the noise of the estimate at 13.9 dB is about 0.15% of ``g``. A change of
+modulation keeps ``G``, so a context that changes from QPSK to 16QAM starts
+with the gain measured in its QPSK superframes. The ``sof`` beat of a
+superframe takes ``T`` before the update of the previous superframe is made,
+so superframe ``n`` is demapped with the gain measured up to superframe
+``n - 2``. The update is formed against ``G`` itself, so this delay does
+not affect the loop.
+
+4.4 Penalty breakdown
+---------------------
+
+The 16QAM BER at 13.9 dB, where AWGN theory gives 1e-2, was measured on the
+floating-point receiver with each stage made ideal in turn, by
+``make study-16qam``. Three channels with zero linewidth were run: ``P = 8``
+with 11 taps (seed 2002, the channel of the floating-point BER test) and
+``P = 4`` with 7 taps (seeds 2501 and 2502, the two subcarriers of the
+top-level BER case), each counted from two superframes after TRACK. Two
+stages are made ideal in a separate run. With ideal taps the centre taps of
+each output row are scaled to the gain that maps the channel's symbols to
+the grid from TRACK on, the other taps are zero and the engine makes no
+update. With the tracker off ``trk_step`` is zero. The other stages are
+made ideal on the output of each run. Known phase derotates every symbol
+by the phase of the sum of ``z·conj(a)`` over 257 symbols centred on it,
+``a`` being the sent point, and known gain divides the output by its
+least-squares gain before the decisions. The 6-bit LLRs are those of
+sections 4.1 and 4.2 at a scale of 4.0, scored with a zero LLR as half an
+error, and hard decisions stand for unquantized LLRs.
+
+The receiver settings before this design (``trk_step`` of 8 for both
+modulations and ``ft_gain`` of 7 in the model) are restored by
+``make study-16qam STUDY_ARGS="--set trk_step_16qam=0.0078125 --set
+ft_gain=0.0078125"``. The penalties in dB on the three channels are listed
+below.
+
+.. list-table:: 16QAM penalty at 1e-2 (dB), seeds 2002, 2501, 2502
+   :header-rows: 1
+
+   * - Run
+     - Unit levels, 6-bit LLRs
+     - Unit levels, hard
+     - Known phase, hard
+     - Known gain, hard
+     - Gain levels, 6-bit LLRs
+   * - adapted
+     - 0.81, 0.74, 0.80
+     - 0.53, 0.50, 0.54
+     - 0.54, 0.48, 0.53
+     - 0.43, 0.37, 0.43
+     - 0.43, 0.38, 0.43
+   * - ideal taps
+     - 0.67, 0.69, 0.75
+     - 0.35, 0.44, 0.51
+     - 0.37, 0.41, 0.49
+     - 0.26, 0.31, 0.38
+     - 0.26, 0.31, 0.38
+   * - tracker off
+     - 0.78, 0.70, 0.82
+     - 0.49, 0.43, 0.58
+     - 0.51, 0.41, 0.57
+     - 0.33, 0.32, 0.45
+     - 0.33, 0.31, 0.44
+
+The largest term is the zero LLR of the old rounding, 0.26 to 0.31 dB. The
+gain bias costs 0.10 to 0.13 dB, and the gain-scaled levels of section 4.3
+recover all of it. With both the LLRs cost less than 0.01 dB against hard
+decisions. The blind phase search is as good as a data-aided estimate over
+257 symbols. Fixed ideal taps gain 0.18 dB at ``P = 8`` but only 0.03 to
+0.07 dB at ``P = 4``, and an engine DD step one smaller or larger than the
+reset value moved the penalty by no more than the spread between channels
+(0.38, 0.38, 0.40 and 0.50, 0.38, 0.43 dB with gain levels), so the DD step
+is not the lever. The tracker costs up to 0.09 dB, and a 16QAM tracker step
+one smaller (``trk_step_16qam`` of 9) gives 0.27, 0.33 and 0.39 dB with gain
+levels. That step is the reset value of ``STEPS_16QAM``, and the engine
+steps of 16QAM reset to those of QPSK.
 
 5 Payload, header and slips
 ===========================
@@ -167,7 +322,8 @@ at 65,535, and is zero while ``ctl.state`` is OFF and after a clear.
 Every symbol gets a hard decision per dimension. For QPSK it is ``+384`` when
 ``x >= 0`` and ``-384`` otherwise. For 16QAM it is ``sgn(x)·384`` when
 ``|x| > 256`` and ``sgn(x)·128`` otherwise, with ``sgn(0) = +1``. The error
-is ``e = x - d`` in each dimension.
+is ``e = x - d`` in each dimension. These decisions use the unit grid, not
+the gain-scaled levels of section 4.3.
 
 The error energy of a symbol is ``e_i² + e_q²``. The symbol energy, in units
 of ``D² = 2^14``, is ``(d_i² + d_q²)/D²``, one of 2, 10 or 18. Only payload
@@ -298,6 +454,9 @@ set. The fields are given below.
        of a payload symbol saturated in the superframe
    * - ``lock_count``, ``lol_count``
      - ``cnt`` in cycle ``e``
+   * - ``gain``
+     - ``G`` in cycle ``e + 1``, after the update of section 4.3 made by
+       the superframe's last beat
    * - reserved
      - zero
 
@@ -307,5 +466,6 @@ set. The fields are given below.
 The module asserts that TLAST is set only on a beat with ``beat_idx = LAST``
 or a closing beat, that a status beat follows only a superframe end, that
 every superframe end with the state not OFF is followed by a status beat,
-that no LLR beat is sent while no superframe is open, and that no
-superframe opens in a cycle with ``ctl.clear_pending`` high.
+that no LLR beat is sent while no superframe is open, that no
+superframe opens in a cycle with ``ctl.clear_pending`` high, and that ``G``
+changes only at the end of a hold cycle or of a superframe end cycle.

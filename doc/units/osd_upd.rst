@@ -65,7 +65,8 @@ driven from a register.
    * - ``ctx_cfg[c]``
      - in
      - ``osd_ctx_cfg_t``
-     - ``mod16``, ``step_cma``, ``step_rde``, ``step_dd``
+     - ``mod16``, ``step_cma``, ``step_rde``, ``step_dd``,
+       ``step_cma_16qam``, ``step_dd_16qam``
    * - ``ctl[c]``
      - in
      - ``osd_ctx_ctl_t``
@@ -434,13 +435,30 @@ The increment of tap ``k`` of filter ``f`` sums the two picks:
    G_1[k] = sum_q e[q][X] * conj(x[q][1][k])
    G_2[k] = sum_q e[q][Y] * conj(x[q][0][k])
    G_3[k] = sum_q e[q][Y] * conj(x[q][1][k])
-   s      = step_cma, step_rde or step_dd of the mode
+   s      = step of the mode (table below)
    inc    = G                                    when s = 0
    inc    = (G + 2^(s-1)) >>> s                  when s > 0, per real part
    h_f[k] = sat_24(h_f[k] + sat_24(inc))
 
 ``conj(a + jb) = a - jb``. The step ``s`` gives ``mu = 2^-(s + 16)`` in the
-units of taps per symbol per sample.
+units of taps per symbol per sample. It is read from ``ctx_cfg[c]`` of the
+update's context when the update is issued, as listed below.
+
+.. list-table:: Step of an update
+   :header-rows: 1
+
+   * - Mode
+     - ``mod16`` clear
+     - ``mod16`` set
+   * - CMA
+     - ``step_cma``
+     - ``step_cma_16qam``
+   * - RDE
+     - ``step_rde``
+     - ``step_rde``
+   * - DD
+     - ``step_dd``
+     - ``step_dd_16qam``
 
 6.4 Error energy
 ----------------
