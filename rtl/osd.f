@@ -21,6 +21,7 @@ rtl/osd_cpr.sv
 rtl/osd_demap_sym.sv
 rtl/osd_demap_db.sv
 rtl/osd_demap_acc.sv
+rtl/osd_demap_gain.sv
 rtl/osd_demap.sv
 rtl/osd_lane.sv
 rtl/osd_upd_sum.sv

@@ -131,7 +131,7 @@ module osd_cpr
       if (cfg_load) begin
         cfg_mod16    <= ctx_cfg.mod16;
         cfg_window   <= window_clamped;
-        cfg_trk_step <= ctx_cfg.trk_step;
+        cfg_trk_step <= ctx_cfg.mod16 ? ctx_cfg.trk_step_16qam : ctx_cfg.trk_step;
         cfg_ft_gain  <= ctx_cfg.ft_gain;
         cfg_slip_pilots <= ctx_cfg.slip_pilots;
       end

@@ -62,10 +62,11 @@ module osd_demap
   // Types
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic        mod16;
-    logic [7:0]  llr_scale;   // scale of the copied modulation
-    logic [15:0] snr_thresh;
-    logic [7:0]  hdr_thresh;
+    logic                    mod16;
+    logic [7:0]              llr_scale;   // scale of the copied modulation
+    logic [GAIN_BOUND_W-1:0] bound;       // 16QAM boundary from the gain
+    logic [15:0]             snr_thresh;
+    logic [7:0]              hdr_thresh;
   } dm_cfg_t;
 
   typedef struct packed {
@@ -87,20 +88,23 @@ module osd_demap
   // ---------------------------------------------------------------------------
   // Stage 0: control set, payload lanes, header matches, window
   // ---------------------------------------------------------------------------
-  dm_cfg_t                    cfg_q;
-  logic                       cfg_valid_q;
-  logic                       epoch_q;
-  dm_cfg_t                    cfg_use;
-  logic                       in_valid;
-  logic                       take;
-  logic    [    P-1:0]        payload;
-  logic    [      1:0][P-1:0] hdr_match;
-  logic                       win_open_q;
-  logic                       win_fresh_q;
-  logic    [WIN_W-1:0]        win_count_q;
-  logic    [  WIN_W:0]        win_count_next;
-  logic                       in_win;
-  meta_t                      meta_in;
+  dm_cfg_t                     cfg_q;
+  logic                        cfg_valid_q;
+  logic                        epoch_q;
+  dm_cfg_t                     cfg_use;
+  logic                        in_valid;
+  logic                        take;
+  logic    [     P-1:0]        payload;
+  logic    [       1:0][P-1:0] hdr_match;
+  logic                        win_open_q;
+  logic                        win_fresh_q;
+  logic    [ WIN_W-1:0]        win_count_q;
+  logic    [   WIN_W:0]        win_count_next;
+  logic                        in_win;
+  meta_t                       meta_in;
+
+  logic    [GAIN_W-1:0]        gain;
+  logic    [GAIN_W-1:0]        gain_next;
 
   assign in_valid = cpr_beat.valid && !ctl.clear;
   assign take     = in_valid && (!cfg_valid_q || cpr_beat.tag.sof || (cpr_beat.tag.cfg_epoch != epoch_q));
@@ -110,6 +114,7 @@ module osd_demap
     if (take) begin
       cfg_use.mod16      = ctx_cfg.mod16;
       cfg_use.llr_scale  = ctx_cfg.mod16 ? ctx_cfg.llr_scale_16qam : ctx_cfg.llr_scale_qpsk;
+      cfg_use.bound      = GAIN_BOUND_W'(({1'b0, gain} + (GAIN_W + 1)'(32)) >> 6);
       cfg_use.snr_thresh = ctx_cfg.snr_thresh;
       cfg_use.hdr_thresh = ctx_cfg.hdr_thresh;
     end
@@ -230,24 +235,29 @@ module osd_demap
   // ---------------------------------------------------------------------------
   // Stages 1 to 3: per-symbol LLRs and energies
   // ---------------------------------------------------------------------------
-  logic      [P-1:0][1:0][        4:0] weight;
-  llr_data_t                           llr_s3;
-  logic      [P-1:0][1:0]              sat_s3;
-  logic      [P-1:0][1:0][SYM_E_W-1:0] err_s3;
+  logic      [P-1:0][1:0][            4:0] weight;
+  logic      [P-1:0][1:0][GAIN_TERM_W-1:0] gain_term;
+  logic      [P-1:0][1:0][            4:0] gain_weight;
+  llr_data_t                               llr_s3;
+  logic      [P-1:0][1:0]                  sat_s3;
+  logic      [P-1:0][1:0][    SYM_E_W-1:0] err_s3;
 
   for (genvar j = 0; j < P; j++) begin : g_sym
     for (genvar pol = 0; pol < 2; pol++) begin : g_pol
       osd_demap_sym #(
           .CFG(CFG)
       ) u_sym (
-          .clk       (clk),
-          .sym       ((pol == 0) ? cpr_beat.x[j] : cpr_beat.y[j]),
-          .mod16     (cfg_use.mod16),
-          .scale     (cfg_use.llr_scale),
-          .weight    (weight[j][pol]),
-          .llr       (llr_s3[j][pol]),
-          .sat       (sat_s3[j][pol]),
-          .err_energy(err_s3[j][pol])
+          .clk        (clk),
+          .sym        ((pol == 0) ? cpr_beat.x[j] : cpr_beat.y[j]),
+          .mod16      (cfg_use.mod16),
+          .scale      (cfg_use.llr_scale),
+          .bound      (cfg_use.bound),
+          .weight     (weight[j][pol]),
+          .gain_term  (gain_term[j][pol]),
+          .gain_weight(gain_weight[j][pol]),
+          .llr        (llr_s3[j][pol]),
+          .sat        (sat_s3[j][pol]),
+          .err_energy (err_s3[j][pol])
       );
     end
   end
@@ -271,6 +281,49 @@ module osd_demap
       end
     end
     weight_s2 <= sum;
+  end
+
+  // Gain beat sums, stages 2 to 5
+  localparam int unsigned PAIR_TERM_W = GAIN_TERM_W + 2;
+
+  logic        [               P/2-1:0][PAIR_TERM_W-1:0] gain_pair_s2;
+  logic        [GAIN_BEAT_WEIGHT_W-1:0]                  gain_weight_s2;
+  logic signed [  GAIN_BEAT_TERM_W-1:0]                  gain_term_s3;
+  logic        [GAIN_BEAT_WEIGHT_W-1:0]                  gain_weight_s3;
+  logic signed [  GAIN_BEAT_TERM_W-1:0]                  gain_term_s4;
+  logic        [GAIN_BEAT_WEIGHT_W-1:0]                  gain_weight_s4;
+  logic signed [  GAIN_BEAT_TERM_W-1:0]                  gain_term_s5;
+  logic        [GAIN_BEAT_WEIGHT_W-1:0]                  gain_weight_s5;
+
+  always_ff @(posedge clk) begin
+    logic [P-1:0][PAIR_TERM_W-1:0] sym_term;
+    logic [GAIN_BEAT_WEIGHT_W-1:0] sum;
+    sum = '0;
+    for (int j = 0; j < P; j++) begin
+      sym_term[j] = '0;
+      if (meta_q[1].payload[j]) begin
+        sym_term[j] = PAIR_TERM_W'(gain_term[j][0]) + PAIR_TERM_W'(gain_term[j][1]);
+        sum = sum + GAIN_BEAT_WEIGHT_W'(gain_weight[j][0]) + GAIN_BEAT_WEIGHT_W'(gain_weight[j][1]);
+      end
+    end
+    for (int k = 0; k < P / 2; k++) begin
+      gain_pair_s2[k] <= sym_term[2*k] + sym_term[2*k+1];
+    end
+    gain_weight_s2 <= sum;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [GAIN_BEAT_TERM_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < P / 2; k++) begin
+      sum = sum + GAIN_BEAT_TERM_W'(gain_pair_s2[k]);
+    end
+    gain_term_s3   <= sum;
+    gain_weight_s3 <= gain_weight_s2;
+    gain_term_s4   <= gain_term_s3;
+    gain_weight_s4 <= gain_weight_s3;
+    gain_term_s5   <= gain_term_s4;
+    gain_weight_s5 <= gain_weight_s4;
   end
 
   // ---------------------------------------------------------------------------
@@ -373,6 +426,29 @@ module osd_demap
       .snr_thr   (snr_thr_s7),
       .hdr_thr   (hdr_thr_s7),
       .win_thr   (win_thr_s7)
+  );
+
+  // Output gain
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t m6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m6 = meta_q[6];
+
+  osd_demap_gain #(
+      .CFG(CFG)
+  ) u_gain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold       (ctl.clear || (ctl.state == LOCK_OFF) || (ctl.state == LOCK_CMA)),
+      .valid      (m5.valid),
+      .sof        (m5.sof),
+      .beat_term  (gain_term_s5),
+      .beat_weight(gain_weight_s5),
+      .last       (m6.valid && m6.last),
+      .mod16      (m6.cfg.mod16),
+      .gain       (gain),
+      .gain_next  (gain_next)
   );
 
   // LLR delay to stage 7
@@ -564,6 +640,7 @@ module osd_demap
         sts.tdata.err_flags[2] <= sat8_q;
         sts.tdata.lock_count   <= cnt.lock_count;
         sts.tdata.lol_count    <= cnt.lol_count;
+        sts.tdata.gain         <= gain_next;
       end
     end
   end

@@ -10,12 +10,15 @@ module osd_demap_sym
     input logic clk,
 
     // Stage 0
-    input osd_sym_t       sym,
-    input logic           mod16,
-    input logic     [7:0] scale,
+    input osd_sym_t                    sym,
+    input logic                        mod16,
+    input logic     [             7:0] scale,
+    input logic     [GAIN_BOUND_W-1:0] bound,
 
     // Stage 1
-    output logic [4:0] weight,
+    output logic        [            4:0] weight,
+    output logic signed [GAIN_TERM_W-1:0] gain_term,
+    output logic        [            4:0] gain_weight,
 
     // Stage 3
     output logic [        3:0][LLR_W-1:0] llr,
@@ -34,36 +37,45 @@ module osd_demap_sym
   // ---------------------------------------------------------------------------
   // Stage 1: metrics, decisions and errors
   // ---------------------------------------------------------------------------
-  logic signed [METRIC_W-1:0] metric_d [4];
-  logic signed [   SYM_W-1:0] error_d  [2];
-  logic        [         4:0] weight_d;
+  logic signed [   METRIC_W-1:0] metric_d      [4];
+  logic signed [      SYM_W-1:0] error_d       [2];
+  logic        [            4:0] weight_d;
+  logic signed [GAIN_TERM_W-1:0] term_d;
+  logic        [            4:0] term_weight_d;
 
-  logic signed [METRIC_W-1:0] metric_q [4];
-  logic signed [   SYM_W-1:0] error_q  [2];
-  logic        [         7:0] scale_q;
+  logic signed [   METRIC_W-1:0] metric_q      [4];
+  logic signed [      SYM_W-1:0] error_q       [2];
+  logic        [            7:0] scale_q;
 
   always_comb begin
     logic signed [METRIC_W-1:0] x;
     logic signed [METRIC_W-1:0] mag;
     logic signed [METRIC_W-1:0] level;
+    logic signed [METRIC_W-1:0] edge_level;
+    logic signed [METRIC_W-1:0] term;
     logic                       outer;
+    logic                       gain_outer;
 
-    weight_d = '0;
+    weight_d      = '0;
+    term_d        = '0;
+    term_weight_d = '0;
+    edge_level    = METRIC_W'({1'b0, bound});
     for (int dim = 0; dim < 2; dim++) begin
-      x     = (dim == 0) ? METRIC_W'(sym.re) : METRIC_W'(sym.im);
-      mag   = x[METRIC_W-1] ? -x : x;
-      outer = !mod16 || (mag > METRIC_W'(TWO_D));
+      x          = (dim == 0) ? METRIC_W'(sym.re) : METRIC_W'(sym.im);
+      mag        = x[METRIC_W-1] ? -x : x;
+      outer      = !mod16 || (mag > METRIC_W'(TWO_D));
+      gain_outer = !mod16 || (mag > edge_level);
 
-      // Max-log metrics over 4D
+      // Max-log metrics over 4gD, boundaries at the gain-scaled T
       if (mod16) begin
-        if (x > METRIC_W'(TWO_D)) begin
-          metric_d[dim] = (x <<< 1) - METRIC_W'(TWO_D);
-        end else if (x < -METRIC_W'(TWO_D)) begin
-          metric_d[dim] = (x <<< 1) + METRIC_W'(TWO_D);
+        if (x > edge_level) begin
+          metric_d[dim] = (x <<< 1) - edge_level;
+        end else if (x < -edge_level) begin
+          metric_d[dim] = (x <<< 1) + edge_level;
         end else begin
           metric_d[dim] = x;
         end
-        metric_d[dim+2] = mag - METRIC_W'(TWO_D);
+        metric_d[dim+2] = mag - edge_level;
       end else begin
         metric_d[dim]   = x + (x <<< 1);
         metric_d[dim+2] = '0;
@@ -74,16 +86,23 @@ module osd_demap_sym
       if (x[METRIC_W-1]) begin
         level = -level;
       end
-      error_d[dim] = SYM_W'(x - level);
-      weight_d     = weight_d + (outer ? 5'd9 : 5'd1);
+      error_d[dim]  = SYM_W'(x - level);
+      weight_d      = weight_d + (outer ? 5'd9 : 5'd1);
+
+      // Gain terms d*x and d*d against the gain-scaled levels
+      term          = gain_outer ? (mag + (mag <<< 1)) : mag;
+      term_d        = term_d + GAIN_TERM_W'(term);
+      term_weight_d = term_weight_d + (gain_outer ? 5'd9 : 5'd1);
     end
   end
 
   always_ff @(posedge clk) begin
-    metric_q <= metric_d;
-    error_q  <= error_d;
-    scale_q  <= scale;
-    weight   <= weight_d;
+    metric_q    <= metric_d;
+    error_q     <= error_d;
+    scale_q     <= scale;
+    weight      <= weight_d;
+    gain_term   <= term_d;
+    gain_weight <= term_weight_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -116,6 +135,12 @@ module osd_demap_sym
       half    = product_q[b][PRODUCT_W-1] ? PRODUCT_W'((1 << (ROUND_SHIFT - 1)) - 1)
                                           : PRODUCT_W'(1 << (ROUND_SHIFT - 1));
       rounded = (product_q[b] + half) >>> ROUND_SHIFT;
+
+      // A non-zero product never rounds to a zero LLR
+      if ((rounded == '0) && (product_q[b] != '0)) begin
+        rounded = product_q[b][PRODUCT_W-1] ? -PRODUCT_W'(1) : PRODUCT_W'(1);
+      end
+
       if (rounded > PRODUCT_W'(LLR_MAX)) begin
         llr_d[b] = LLR_W'(LLR_MAX);
         sat_d    = 1'b1;

@@ -42,6 +42,11 @@ package osd_pkg;
   localparam int unsigned MTAP_W       = 24;   // master tap I and Q
   localparam int unsigned MTAP_FRAC    = 20;   // master tap fraction bits
   localparam int unsigned LLR_W        = 6;
+  localparam int unsigned GAIN_W       = 16;   // demapper output gain, Q2.14
+  localparam int unsigned GAIN_BOUND_W = 11;   // 16QAM boundary 2gD
+  localparam int unsigned GAIN_TERM_W  = 15;   // gain term of one symbol
+  localparam int unsigned GAIN_BEAT_TERM_W   = 20;
+  localparam int unsigned GAIN_BEAT_WEIGHT_W = 9;
   localparam int unsigned NCO_W        = 32;   // NCO phase and frequency words
   localparam int unsigned PHASE_W      = 16;   // carrier phase, fraction of a turn
   localparam int unsigned CENT_W       = 12;   // tap centroid, Q5.6 taps off centre
@@ -177,6 +182,9 @@ package osd_pkg;
     logic [11:0] dd_updates;       // DD updates before TRACK
     logic [3:0]  slip_pilots;      // agreeing pilots for a slip correction
     logic [HDR_COUNT_W-1:0] sync_thresh;  // header symbols to match, of 64
+    logic [4:0]  step_cma_16qam;   // 16QAM engine and tracker steps 2^-k
+    logic [4:0]  step_dd_16qam;
+    logic [4:0]  trk_step_16qam;
   } osd_ctx_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -340,7 +348,7 @@ package osd_pkg;
   // Status record, one status-stream beat per superframe
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [15:0]             reserved_hi;
+    logic [GAIN_W-1:0]       gain;         // output gain, Q2.14
     logic [CNT_W-1:0]        lol_count;    // saturating
     logic [CNT_W-1:0]        lock_count;   // saturating
     logic [7:0]              err_flags;    // {5'b0, llr_sat, wd_expired, buf_error}

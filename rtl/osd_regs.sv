@@ -46,7 +46,7 @@ module osd_regs
   // ---------------------------------------------------------------------------
   localparam int unsigned NSC = CFG.nsc;
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned SH_N = 12;
+  localparam int unsigned SH_N = 14;
   localparam int unsigned GLB_N = 14;
   localparam int unsigned INT_N = 6;
 
@@ -64,6 +64,11 @@ module osd_regs
   localparam logic [4:0] CENT_KI_RESET = 5'd9;
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
+
+  // 16QAM steps, the tracker one step smaller than for QPSK
+  localparam logic [4:0] STEP_CMA_16QAM_RESET = 5'd6;
+  localparam logic [4:0] STEP_DD_16QAM_RESET = 5'd7;
+  localparam logic [4:0] TRK_STEP_16QAM_RESET = 5'd9;
 
   // Other context controls
   localparam logic [5:0] CPR_WINDOW_RESET = 6'd32;
@@ -105,6 +110,7 @@ module osd_regs
   localparam int unsigned CTX_CMA_UPDATES = 9;
   localparam int unsigned CTX_SYNC_UPDATES = 10;
   localparam int unsigned CTX_SYNC_THRESH = 11;
+  localparam int unsigned CTX_STEPS_16QAM = 13;
   localparam int unsigned CTX_STATE = 16;
   localparam int unsigned CTX_NCO_WORD = 17;
   localparam int unsigned CTX_FOE_WORD = 18;
@@ -132,6 +138,7 @@ module osd_regs
   localparam int unsigned GLB_IRQ_STATUS = 16;
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_MASK = '{
+      CTX_STEPS_16QAM: 32'h1F1F_001F,
       CTX_SYNC_THRESH: 32'h0000_007F,
       CTX_SYNC_UPDATES: 32'h0FFF_0FFF,
       CTX_CMA_UPDATES: 32'h0000_0FFF,
@@ -143,10 +150,14 @@ module osd_regs
       CTX_TR_GAINS: 32'h1F1F_1F1F,
       CTX_STEPS: 32'h001F_1F1F,
       CTX_APPLY: 32'h0000_0000,
-      CTX_CTRL: 32'h0000_0007
+      CTX_CTRL: 32'h0000_0007,
+      default: 32'h0000_0000
   };
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_RESET = '{
+      CTX_STEPS_16QAM: {
+        3'h0, TRK_STEP_16QAM_RESET, 3'h0, STEP_DD_16QAM_RESET, 11'h0, STEP_CMA_16QAM_RESET
+      },
       CTX_SYNC_THRESH: {25'h0, SYNC_THRESH_RESET},
       CTX_SYNC_UPDATES: {4'h0, DD_UPDATES_RESET, 4'h0, RDE_UPDATES_RESET},
       CTX_CMA_UPDATES: {20'h0, CMA_UPDATES_RESET},
@@ -162,7 +173,8 @@ module osd_regs
       },
       CTX_STEPS: {11'h0, STEP_DD_RESET, 3'h0, STEP_RDE_RESET, 3'h0, STEP_CMA_RESET},
       CTX_APPLY: 32'h0000_0000,
-      CTX_CTRL: 32'h0000_0000
+      CTX_CTRL: 32'h0000_0000,
+      default: 32'h0000_0000
   };
 
   localparam logic [GLB_N-1:0][DATA_W-1:0] GLB_MASK = '{
@@ -296,7 +308,8 @@ module osd_regs
         case (int'(word))
           CTX_APPLY: rd_data = {31'h0, apply_q[c]};
           CTX_CTRL, CTX_STEPS, CTX_TR_GAINS, CTX_LOOP_GAINS, CTX_CPR, CTX_LLR, CTX_SNR_THRESH,
-          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH: begin
+          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH,
+          CTX_STEPS_16QAM: begin
             rd_data = ctx_shadow[c][word[3:0]];
             refused = apply_q[c];
           end
@@ -459,6 +472,13 @@ module osd_regs
       ctx_cfg[c].rde_updates = ctx_active[c][CTX_SYNC_UPDATES][11:0];
       ctx_cfg[c].dd_updates  = ctx_active[c][CTX_SYNC_UPDATES][27:16];
       ctx_cfg[c].sync_thresh = ctx_active[c][CTX_SYNC_THRESH][6:0];
+
+      // Steps of 16QAM contexts
+      begin
+        ctx_cfg[c].step_cma_16qam = ctx_active[c][CTX_STEPS_16QAM][4:0];
+        ctx_cfg[c].step_dd_16qam  = ctx_active[c][CTX_STEPS_16QAM][20:16];
+        ctx_cfg[c].trk_step_16qam = ctx_active[c][CTX_STEPS_16QAM][28:24];
+      end
 
       // LLR scales per modulation
       begin

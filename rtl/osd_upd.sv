@@ -242,9 +242,13 @@ module osd_upd
 
   always_comb begin
     unique case (issue_mode)
-      MODE_CMA: issue_step = cfg_all[slot_ctx].step_cma;
+      MODE_CMA:
+      issue_step = cfg_all[slot_ctx].mod16 ? cfg_all[slot_ctx].step_cma_16qam
+                                           : cfg_all[slot_ctx].step_cma;
       MODE_RDE: issue_step = cfg_all[slot_ctx].step_rde;
-      default:  issue_step = cfg_all[slot_ctx].step_dd;
+      default:
+      issue_step = cfg_all[slot_ctx].mod16 ? cfg_all[slot_ctx].step_dd_16qam
+                                           : cfg_all[slot_ctx].step_dd;
     endcase
   end
 

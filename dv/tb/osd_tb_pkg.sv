@@ -631,7 +631,7 @@ package osd_tb_pkg;
       osd_status_t r = b.rec;
       sts_beats[c]++;
 
-      if (r.reserved_hi != 0 || r.reserved_lo != 0 || r.err_flags[7:3] != 0)
+      if (r.reserved_lo != 0 || r.err_flags[7:3] != 0)
         osd_log::fail($sformatf("lane %0d: status reserved bits set %h", c, r));
       if (r.state > LOCK_BACKOFF)
         osd_log::fail($sformatf("lane %0d: status state %0d", c, r.state));

@@ -10,12 +10,12 @@
 #   eqy -f -d build/equiv/M13/eqy dv/mutants/equiv/M13.eqy
 
 [gold]
-read_slang -I rtl rtl/osd_pkg.sv rtl/osd_frame_pkg.sv rtl/osd_demap_log_pkg.sv rtl/osd_demap_sym.sv rtl/osd_demap_db.sv rtl/osd_demap_acc.sv rtl/osd_demap.sv dv/mutants/equiv/M13_osd_demap.sv --top equiv_osd_demap
+read_slang -I rtl rtl/osd_pkg.sv rtl/osd_frame_pkg.sv rtl/osd_demap_log_pkg.sv rtl/osd_demap_sym.sv rtl/osd_demap_db.sv rtl/osd_demap_acc.sv rtl/osd_demap_gain.sv rtl/osd_demap.sv dv/mutants/equiv/M13_osd_demap.sv --top equiv_osd_demap
 prep -top equiv_osd_demap
 chformal -remove
 
 [gate]
-read_slang -I rtl rtl/osd_pkg.sv rtl/osd_frame_pkg.sv rtl/osd_demap_log_pkg.sv rtl/osd_demap_sym.sv rtl/osd_demap_db.sv rtl/osd_demap_acc.sv build/equiv/M13/rtl/osd_demap.sv dv/mutants/equiv/M13_osd_demap.sv --top equiv_osd_demap
+read_slang -I rtl rtl/osd_pkg.sv rtl/osd_frame_pkg.sv rtl/osd_demap_log_pkg.sv rtl/osd_demap_sym.sv rtl/osd_demap_db.sv rtl/osd_demap_acc.sv rtl/osd_demap_gain.sv build/equiv/M13/rtl/osd_demap.sv dv/mutants/equiv/M13_osd_demap.sv --top equiv_osd_demap
 prep -top equiv_osd_demap
 chformal -remove
 

@@ -9,16 +9,16 @@ import osd_pkg::*;
 // -----------------------------------------------------------------------------
 class osd_demap_ref;
 
-  static function int llr_metric(int x, bit mod16, int b);
+  static function int llr_metric(int x, bit mod16, int b, int bound);
     int a;
     a = (x < 0) ? -x : x;
     if (!mod16) return (b < 2) ? 3 * x : 0;
     if (b < 2) begin
-      if (x > 256) return 2 * x - 256;
-      if (x < -256) return 2 * x + 256;
+      if (x > bound) return 2 * x - bound;
+      if (x < -bound) return 2 * x + bound;
       return x;
     end
-    return a - 256;
+    return a - bound;
   endfunction
 
   static function int llr_value(int m, int scale, output bit sat);
@@ -27,6 +27,8 @@ class osd_demap_ref;
     v = m * scale;
     if (v >= 0) r = (v + 2048) / 4096;
     else r = -((-v + 2048) / 4096);
+    if (r == 0 && v > 0) r = 1;
+    if (r == 0 && v < 0) r = -1;
     sat = (r > 31) || (r < -31);
     if (r > 31) r = 31;
     if (r < -31) r = -31;
@@ -53,6 +55,11 @@ class osd_demap_ref;
     et = 256.0 * 10.0 * $log10(2.0) * (e + bias);
     mt = 256.0 * 10.0 * $log10(1.0 + (f + 0.5) / 128.0);
     return $rtoi(et + 0.5) + $rtoi(mt + 0.5);
+  endfunction
+
+  // 16QAM boundary 2gD of a gain in Q2.14
+  static function int bound(int gain);
+    return (gain + 32) >> 6;
   endfunction
 
   static function int snr(longint unsigned es, longint unsigned ee);
@@ -152,6 +159,8 @@ module tb_osd_demap_bench #(
     longint unsigned es;
     int              hdr;
     bit              sat;
+    longint          gain_a;
+    longint          gain_b;
   } beat_t;
 
   typedef struct {
@@ -184,6 +193,20 @@ module tb_osd_demap_bench #(
   bit            exp_sts_v     [MAXC];
   bit            exp_open      [MAXC];
   osd_status_t   exp_sts       [MAXC];
+
+  // gain register, accumulators and the update in flight
+  localparam int GAIN_START = 16384;
+  int            m_gain;
+  int            m_bound;
+  longint        m_gain_a;
+  longint        m_gain_b;
+  bit            m_upd_on;
+  int            m_upd_at;
+  longint        m_upd_s;
+  int            m_upd_shift;
+  int            n_gain_upd;
+  int            n_gain_hold;
+  int            m_gain_min;
 
   // stage 0 state
   bit            m_cfg_valid;
@@ -234,8 +257,10 @@ module tb_osd_demap_bench #(
     bit    end_d;
     beat_t c7;
     bit    beat7;
+    bit    hold;
 
     clr = ctl.clear;
+    hold = clr || ctl.state == LOCK_OFF || ctl.state == LOCK_CMA;
 
     // status of a superframe ending in this cycle
     if (exp_end[k]) begin
@@ -281,6 +306,7 @@ module tb_osd_demap_bench #(
         m_scale_16qam = ctx_cfg.llr_scale_16qam;
         m_snr_thr     = int'($signed(ctx_cfg.snr_thresh));
         m_hdr_thr     = ctx_cfg.hdr_thresh;
+        m_bound       = osd_demap_ref::bound(m_gain);
       end
       b.sof     = cpr_beat.tag.sof;
       b.last    = cpr_beat.tag.beat_idx == BEATS - 1;
@@ -306,9 +332,17 @@ module tb_osd_demap_bench #(
             int x;
             x = (l % 2 == 0) ? xi : xq;
             b.data[j][q][l] =
-                6'(osd_demap_ref::llr_value(osd_demap_ref::llr_metric(x, m_mod16, l),
+                6'(osd_demap_ref::llr_value(osd_demap_ref::llr_metric(x, m_mod16, l, m_bound),
                                             m_mod16 ? m_scale_16qam : m_scale_qpsk, s));
             if (s && b.payload[j]) b.sat = 1;
+            if (b.payload[j] && l < 2) begin
+              int mag;
+              int d;
+              mag = (x < 0) ? -x : x;
+              d = (!m_mod16 || mag > m_bound) ? 3 : 1;
+              b.gain_a += longint'(d * mag);
+              b.gain_b += longint'(d * d);
+            end
           end
           if (b.payload[j]) begin
             int di;
@@ -401,6 +435,41 @@ module tb_osd_demap_bench #(
       end
     end
     acc_hist[k+1] = m_acc;
+
+    // gain: capture of a last beat in its stage 6 cycle, update in stage 8
+    if (k >= 6 && arr[k-6].valid && !arr[k-6].dropped && arr[k-6].last && !hold) begin
+      m_upd_on    = 1;
+      m_upd_at    = k + 2;
+      m_upd_s     = 128 * m_gain_a - longint'(m_gain) * m_gain_b;
+      m_upd_shift = arr[k-6].mod16 ? 17 : 18;
+    end
+    if (hold) begin
+      m_upd_on = 0;
+      if (m_gain != GAIN_START) n_gain_hold++;
+      m_gain = GAIN_START;
+    end else if (m_upd_on && m_upd_at == k) begin
+      longint g;
+      g = longint'(m_gain) + ((m_upd_s + (longint'(1) << (m_upd_shift - 1))) >>> m_upd_shift);
+      m_gain   = (g < 0) ? 0 : (g > 65535) ? 65535 : int'(g);
+      m_upd_on = 0;
+      n_gain_upd++;
+      if (m_gain < m_gain_min) m_gain_min = m_gain;
+    end
+    if (exp_sts_v[k+1]) exp_sts[k+1].gain = 16'(m_gain);
+
+    // gain accumulators, visible next cycle
+    if (hold) begin
+      m_gain_a = 0;
+      m_gain_b = 0;
+    end else if (k >= 5 && arr[k-5].valid && !arr[k-5].dropped) begin
+      if (arr[k-5].sof) begin
+        m_gain_a = arr[k-5].gain_a;
+        m_gain_b = arr[k-5].gain_b;
+      end else begin
+        m_gain_a += arr[k-5].gain_a;
+        m_gain_b += arr[k-5].gain_b;
+      end
+    end
 
     // stage 8 framing, outputs of cycle k + 1
     close_evt = clr || (wd_expired && !m_wd_prev);
@@ -571,10 +640,14 @@ module tb_osd_demap_bench #(
   bit epoch;
   int cyc;
 
+  // output gain of the stimulus, per mille
+  int amp;
+
   function automatic logic signed [SYM_W-1:0] level(bit mod16, int noise);
     int l;
     int v;
     l = mod16 ? ((($urandom_range(0, 1)) ? 384 : 128)) : 384;
+    l = (l * amp) / 1000;
     if ($urandom_range(0, 1)) l = -l;
     v = l + $urandom_range(0, 2 * noise) - noise;
     if ($urandom_range(0, 999) == 0) v = $urandom_range(0, 1) ? 2047 : -2048;
@@ -615,6 +688,7 @@ module tb_osd_demap_bench #(
     if (beat_idx == 0) begin
       sf_track  = ($urandom_range(0, 3) != 0);
       sf_framed = ($urandom_range(0, 5) != 0);
+      amp       = $urandom_range(900, 1000);
     end
   endtask
 
@@ -636,6 +710,11 @@ module tb_osd_demap_bench #(
     {m_cfg_valid, m_epoch, m_win_open, m_win_fresh, m_open, m_open_mod16, m_wd_prev, m_flag_buf, m_flag_wd} = '0;
     {m_mod16, m_scale_qpsk, m_scale_16qam, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
     m_acc = '{default: 0};
+    {m_gain_a, m_gain_b, m_upd_s} = '0;
+    {m_upd_on, m_upd_at, m_upd_shift, n_gain_upd, n_gain_hold, m_bound} = '0;
+    m_gain = GAIN_START;
+    m_gain_min = GAIN_START;
+    amp = 950;
     rst_n = 1'b0;
     ctx_cfg = '0;
     ctl = '0;
@@ -662,7 +741,8 @@ module tb_osd_demap_bench #(
       if (t > 0) @(negedge clk);
       ctl.clear         = 1'b0;
       ctl.snr_win_start = ($urandom_range(0, 2999) == 0);
-      ctl.state         = (t >= 30000 && t < 30000 + 3 * BEATS) ? LOCK_OFF : LOCK_TRACK;
+      ctl.state         = (t >= 30000 && t < 30000 + 3 * BEATS) ? LOCK_OFF :
+                          (t >= 12000 && t < 12000 + BEATS / 2) ? LOCK_CMA : LOCK_TRACK;
       if (sf_closed && ctl.state == LOCK_OFF) n_off++;
       buf_error = ($urandom_range(0, 4999) == 0);
       if (beat_idx == 0 && $urandom_range(0, 1) == 0) begin
@@ -814,8 +894,11 @@ module tb_osd_demap_bench #(
         P, n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_off, errors);
     $display("tb_osd_demap p=%0d: LLR beats sent QPSK %0d 16QAM %0d, sof beats held by a pending clear %0d",
              P, n_beats_qpsk, n_beats_16qam, n_race);
+    $display("tb_osd_demap p=%0d: gain updates %0d, restarts %0d, lowest gain %0d", P, n_gain_upd,
+             n_gain_hold, m_gain_min);
     if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0 ||
-        n_beats_qpsk == 0 || n_beats_16qam == 0 || n_race < 3) begin
+        n_beats_qpsk == 0 || n_beats_16qam == 0 || n_race < 3 || n_gain_upd < 5 ||
+        n_gain_hold < 2 || m_gain_min > 16000) begin
       errors++;
       $display("tb_osd_demap p=%0d: a case was never exercised", P);
     end
