@@ -256,7 +256,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 20:16, 28:24
      - ``step_cma_16qam``, ``step_dd_16qam``, ``trk_step_16qam``
-     - 0x09070006
+     - 0x09070005
    * - 0x40
      - ``STATE``
      - RO
@@ -324,7 +324,9 @@ takes ``trk_step`` with the rest of its control set. RDE runs for 16QAM
 only, so ``step_rde`` has no second copy. The 16QAM tracker step resets one
 step smaller than that of QPSK, because the tracker's adaptation noise
 costs 16QAM about 0.1 dB at a BER of 1e-2 (``osd_demap`` unit document,
-section 4.4). The header search
+section 4.4). The 16QAM CMA step resets one step larger, because the
+smaller constant-modulus error of 16QAM otherwise needs about 40% more
+updates to settle at 14 dB. The header search
 of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
 symbols match.
 

@@ -294,8 +294,9 @@ reset value moved the penalty by no more than the spread between channels
 (0.38, 0.38, 0.40 and 0.50, 0.38, 0.43 dB with gain levels), so the DD step
 is not the lever. The tracker costs up to 0.09 dB, and a 16QAM tracker step
 one smaller (``trk_step_16qam`` of 9) gives 0.27, 0.33 and 0.39 dB with gain
-levels. That step is the reset value of ``STEPS_16QAM``, and the engine
-steps of 16QAM reset to those of QPSK.
+levels. That step is the reset value of ``STEPS_16QAM``, the DD step of
+16QAM resets to that of QPSK, and its CMA step resets one step larger to
+settle within the CMA allowance.
 
 5 Payload, header and slips
 ===========================
