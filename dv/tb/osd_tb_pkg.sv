@@ -1121,7 +1121,7 @@ package osd_tb_pkg;
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_3600, {n, "CMA_THRESH"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 800, {n, "CMA_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), 32'h00c8_00c8, {n, "SYNC_UPDATES"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), 32'h0907_0006, {n, "STEPS_16QAM"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), 32'h0907_0005, {n, "STEPS_16QAM"});
         check_reg(osd_regmap::ctx(c, osd_regmap::STATE), 0, {n, "STATE"});
         check_reg(osd_regmap::ctx(c, osd_regmap::NCO_WORD), 0, {n, "NCO_WORD"});
         check_reg(osd_regmap::ctx(c, osd_regmap::FOE_WORD), 0, {n, "FOE_WORD"});
@@ -1880,6 +1880,14 @@ package osd_tb_pkg;
       check_reset_values();
     endtask
 
+    // A context that has just entered TRACK may not yet send, and its soft
+    // reset then clears at once with no TLAST to time the clear by.
+    task wait_sending(int c);
+      longint unsigned limit = vif.cycle + 2 * sf_cycles();
+      while (!sb.in_sf[c] && vif.cycle < limit) @(negedge vif.clk);
+      if (!sb.in_sf[c]) osd_log::fail($sformatf("resets: context %0d sends no superframe", c));
+    endtask
+
     // The clear of a tracking context follows the TLAST of its open
     // superframe by one cycle. A read of STATE has its access phase, and
     // the lane a valid beat, in the first cycle after the clear.
@@ -1956,6 +1964,7 @@ package osd_tb_pkg;
         for (int o = 0; o < cfg.nsc; o++) read_counts(o, lc[o], lol[o], att[o], fail[o]);
 
         // tracking context: cleared when its open superframe ends, never cut
+        wait_sending(c);
         control(c, 1'b1, mod16_of(c), 1'b1);
         wait_free(c);
         reset_first_cycle(c);

@@ -16,7 +16,7 @@ namespace osd_model {
 // -----------------------------------------------------------------------------
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
-constexpr uint32_t STEPS_16QAM_RESET = 0x09070006;
+constexpr uint32_t STEPS_16QAM_RESET = 0x09070005;
 
 // rounds that span the 131,072 symbols of 64 rounds of the default build
 constexpr uint32_t acq_window_reset(int p, int slot_cycles) {
