@@ -2398,15 +2398,13 @@ package osd_tb_pkg;
       read_counts(c, lc0, lol0, att0, fail0);
       while (symbols_since(c, 0) < change_symbol - 4096) @(negedge vif.clk);
       stop_at = vif.cycle + longint'(sfs) * sf_cycles();
-      if (variant == 0) begin
-        wait_until(stop_at);
-        return;
-      end
 
       // QPSK records, then 16QAM records from the first copied superframe on
-      osd_log::note($sformatf("iso_mod: 16QAM for context %0d", c));
       sts_seen = sb.sts_beats[c];
-      control(c, 1'b1, 1'b1);
+      if (variant != 0) begin
+        osd_log::note($sformatf("iso_mod: 16QAM for context %0d", c));
+        control(c, 1'b1, 1'b1);
+      end
       while (vif.cycle < stop_at) begin
         @(negedge vif.clk);
         if (sb.sts_beats[c] == sts_seen) continue;
@@ -2424,8 +2422,10 @@ package osd_tb_pkg;
         end
       end
 
+      // both runs end with the same reads, so at the same cycle
       sample_state(c);
       read_counts(c, lc, lol, att, fail);
+      if (variant == 0) return;
       $display("ISO_MOD context %0d: %s, %0d QPSK and %0d 16QAM records after the write, gain %h then %h",
                c, seen_state[c].name(), qpsk_sfs, qam_sfs, qpsk_gain, qam_gain);
       if (seen_state[c] != LOCK_TRACK || lc != lc0 || lol != lol0)
