@@ -28,7 +28,7 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep \
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep study-16qam \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -92,6 +92,12 @@ test-py:
 	wait
 	cat $(BUILD)/py/float_rx.log $(BUILD)/py/chan.log
 	test "$$(cat $(BUILD)/py/float_rx.rc)" = 0 && test "$$(cat $(BUILD)/py/chan.rc)" = 0
+
+# 16QAM penalty breakdown of the float receiver, three runs at a time
+STUDY_ARGS   ?=
+
+study-16qam:
+	cd dv/model && $(PYTHON) osd_qam_study.py --jobs 3 $(STUDY_ARGS)
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

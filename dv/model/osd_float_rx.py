@@ -32,7 +32,11 @@ TRK_DELAY   = 29                  # tracker update to the first beat using it
 FOE_POINTS  = 256
 FOE_PERIODS = 8
 HDR_SYNC_MIN = 48
-ALLOWANCE_CMA  = 800
+# CMA leaves after cma_updates (800, the CMA_UPDATES reset) consecutive
+# updates below cma_thresh. At 14 dB the error first stays below it after
+# at most 570 updates (lone 16QAM with step_cma_16qam of 5, the worst case
+# of the acquisition tests), so the allowance is 800 + 600.
+ALLOWANCE_CMA  = 1400
 ALLOWANCE_SYNC = 400
 
 OFF, CMA, FOE, SYNC, TRACK, BACKOFF = range(6)
@@ -68,9 +72,9 @@ class RxCfg:
     cma_avg: float = 1.0 / 128
     cma_thresh: dict = dataclasses.field(
         default_factory=lambda: {"qpsk": 0.15, "16qam": 0.36})
-    cma_updates: int = 128
+    cma_updates: int = 800
     rde_updates: int = 200
-    dd_updates: int = 100
+    dd_updates: int = 200
     sing_thresh: float = 0.25
 
     # lane loops
@@ -87,13 +91,27 @@ class RxCfg:
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
     tie_alternate: bool = True        # pi/4 unwrap ties alternate in sign
-    ft_gain: float = 2.0 ** -7
-    slip_pilots: int = 2
+    ft_gain: float = 2.0 ** -10
+    slip_pilots: int = 3
+
+    # 16QAM steps (STEPS_16QAM), None for those of QPSK
+    mu_cma_16qam: float = 0.1
+    mu_dd_16qam: float = None
+    trk_step_16qam: float = 2.0 ** -8
+
+    # demapper
+    gain_ref: bool = True             # 16QAM levels follow the measured gain
+    gain_start: float = 1.0           # after every entry to CMA
+    gain_shift: dict = dataclasses.field(
+        default_factory=lambda: {"qpsk": 18, "16qam": 17})
+
+    # ideal stages for the penalty breakdown
+    taps_ideal: float = None          # centre spike gain fixed from TRACK on
 
     # acquisition
     foe_tail: int = 121
     snr_thresh_db: dict = dataclasses.field(
-        default_factory=lambda: {"qpsk": 8.0, "16qam": 12.0})
+        default_factory=lambda: {"qpsk": 10.0, "16qam": 10.0})
     snr_window: int = 1024
     acq_window_rounds: int = 1000
     backoff_base: int = 16
@@ -115,6 +133,11 @@ def decide(z, mod16):
         return (np.clip(2 * np.floor(z.real / 2) + 1, -3, 3)
                 + 1j * np.clip(2 * np.floor(z.imag / 2) + 1, -3, 3))
     return 3 * np.sign(z.real + 1e-30) + 3j * np.sign(z.imag + 1e-30)
+
+
+def pick(qpsk, qam16, mod16):
+    """Setting of the modulation, the QPSK one where 16QAM has none."""
+    return qam16 if mod16 and qam16 is not None else qpsk
 
 
 def l1_metric(a):
@@ -183,6 +206,7 @@ class Lane:
         self.ntaps = cfg.ntaps
         self.centre = 2 * ((cfg.ntaps - 1) // 4)
         self.mod16 = cfg.mods[ctx] == "16qam"
+        self.trk_step = pick(cfg.trk_step, cfg.trk_step_16qam, self.mod16)
         self.lookahead = math.ceil(15 / cfg.p)
         self.reset()
 
@@ -239,6 +263,10 @@ class Lane:
         self.snr_err = 0.0
         self.snr_sig = 0.0
         self.snr_count = 0
+        # osd_demap output gain
+        self.gain = self.cfg.gain_start
+        self.gain_acc = [0.0, 0.0]
+        self.out_gain = []       # gain used by each entry of out_sym
 
     def cma_entry(self):
         self.nco_acq = 0.0
@@ -458,7 +486,7 @@ class Lane:
             # stays real. An adapted diagonal phase drifts, and the engine,
             # whose references follow the tracker, turns the taps after it.
             grad[1, [0, 1], [0, 1]] = grad[1, [0, 1], [0, 1]].real
-            self.jones_pending.append((self.now + TRK_DELAY, self.cfg.trk_step * grad / 18.0))
+            self.jones_pending.append((self.now + TRK_DELAY, self.trk_step * grad / 18.0))
 
         # outputs after quadrant offset and swap
         if tag["framed"]:
@@ -466,6 +494,8 @@ class Lane:
         else:
             out = z
         self.out_sym.append((tag["stream"], out, tag["state"] == TRACK, tag["framed"]))
+        self.out_gain.append(self.gain if self.cfg.gain_ref else 1.0)
+        self.gain_measure(out, tag)
         if tag["framed"]:
             dd = decide(out, self.mod16)
             self.snr_err += float(np.sum(np.abs(out - dd) ** 2))
@@ -474,6 +504,30 @@ class Lane:
         if self.search:
             self.header_step(codes, tag)
         return dict(tag=tag, ref=ref[:, picks], picks=picks, z=z)
+
+    def gain_measure(self, out, tag):
+        """Decision-directed output gain of osd_demap, updated per superframe."""
+        if tag["state"] in (OFF, CMA):
+            self.gain = self.cfg.gain_start
+            self.gain_acc = [0.0, 0.0]
+            return
+        if tag["framed"]:
+            n = (tag["stream"] + np.arange(self.p) - self.frame_origin) % SF_SYMBOLS
+        else:
+            n = tag["beat_idx"] * self.p + np.arange(self.p)
+        payload = (n >= HDR_SYMBOLS) & (n % PILOT_SPACE != 0)
+        x = np.concatenate([out.real, out.imag])[:, payload]
+        if self.mod16:
+            level = np.where(np.abs(x) > 2 * self.gain, 3.0, 1.0)
+        else:
+            level = np.full(x.shape, 3.0)
+        d = np.where(x >= 0, level, -level)
+        self.gain_acc[0] += float(np.sum(d * x))
+        self.gain_acc[1] += float(np.sum(d * d))
+        if n[-1] < n[0] or n[-1] == SF_SYMBOLS - 1:
+            shift = self.cfg.gain_shift["16qam" if self.mod16 else "qpsk"]
+            self.gain += (self.gain_acc[0] - self.gain * self.gain_acc[1]) / 2.0 ** shift
+            self.gain_acc = [0.0, 0.0]
 
     def slip_rule(self, pol, err):
         state = self.slip_state[pol]
@@ -562,6 +616,14 @@ class Engine:
         self.err_energy[ctx] = 1.0
         self.inflight = collections.deque(e for e in self.inflight if e[1] != ctx)
 
+    def fix_ideal(self, ctx, centre, spike):
+        """Centre taps of each row scaled to the norm spike, all others zero."""
+        h = self.master[ctx]
+        for row in range(2):
+            pair = h[2 * row:2 * row + 2, centre].copy()
+            h[2 * row:2 * row + 2] = 0
+            h[2 * row:2 * row + 2, centre] = pair * spike / max(np.linalg.norm(pair), 1e-30)
+
     def orthogonalise(self, ctx, centre):
         # mirror about the centre tap, zero where 2C - k leaves the row
         h = self.master[ctx]
@@ -599,7 +661,7 @@ class Engine:
                 r2 = R2_CMA["16qam" if mod16 else "qpsk"]
                 err = y * (np.abs(y) ** 2 - r2) / r2
                 cost += float(np.sum((np.abs(y) ** 2 - r2) ** 2)) / r2 ** 2
-                mu = self.cfg.mu_cma
+                mu = pick(self.cfg.mu_cma, self.cfg.mu_cma_16qam, mod16)
             elif mode == "rde":
                 mag2 = np.abs(y) ** 2
                 radius = RDE_RADII2[np.argmin(np.abs(mag2[:, None] - RDE_RADII2[None, :]), axis=1)]
@@ -609,7 +671,7 @@ class Engine:
             else:
                 err = y - ref[:, i]
                 cost += float(np.sum(np.abs(err) ** 2)) / (10.0 if mod16 else 18.0)
-                mu = self.cfg.mu_dd
+                mu = pick(self.cfg.mu_dd, self.cfg.mu_dd_16qam, mod16)
             for row in range(2):
                 grad[2 * row] += err[row] * np.conj(wx)
                 grad[2 * row + 1] += err[row] * np.conj(wy)
@@ -678,6 +740,8 @@ class Receiver:
             ctx.update(sync_entry=self.cycle, sync_updates=0, dd=0, snr_win=None,
                        rde_done=not lane.mod16, search_beats=0)
         elif state == TRACK:
+            if self.cfg.taps_ideal is not None:
+                self.engine.fix_ideal(c, lane.centre, self.cfg.taps_ideal)
             ctx["failures"] = 0
             ctx["sync_at_track"] = ctx["sync_updates"]
             if ctx["track_cycle"] is None:
@@ -808,6 +872,8 @@ class Receiver:
                 continue
             mode = self.mode(c)
             if mode is None:
+                return
+            if self.cfg.taps_ideal is not None and self.state[c] == TRACK:
                 return
             self.engine.update(c, cyc, entry[0], out["ref"], mode, self.lanes[c].mod16)
             self.count_update(c, mode)
@@ -990,8 +1056,12 @@ def run_stimuli(stims, cfg, n_cycles=None, on_cycle=None):
     return rx
 
 
-def evaluate(rx, c, frame, first_symbol=0, track_only=True):
-    """Output SNR against the transmitted symbols, BER and counts of one context."""
+def evaluate(rx, c, frame, first_symbol=0, track_only=True, arrays=False):
+    """Output SNR against the transmitted symbols, BER and counts of one context.
+
+    The BER decides with the demapper's 16QAM levels, scaled by its gain.
+    With arrays the symbols, sent points, gains and sent bits are returned too.
+    """
     lane = rx.lanes[c]
     if not lane.framed:
         return dict(framed=False)
@@ -1002,28 +1072,33 @@ def evaluate(rx, c, frame, first_symbol=0, track_only=True):
     delta = int(m_h - lane.frame_origin)
     zs = []
     idx = []
-    for stream, out, track, framed in lane.out_sym:
+    gains = []
+    for (stream, out, track, framed), g in zip(lane.out_sym, lane.out_gain):
         if not framed or (track_only and not track):
             continue
         zs.append(out)
         idx.append(stream + np.arange(lane.p))
+        gains.append(np.full(lane.p, g))
     if not zs:
         return dict(framed=True, aligned=True, symbols=0)
     z = np.concatenate(zs, axis=1)
     m = np.concatenate(idx) + delta
+    g = np.concatenate(gains)
     ok = (m >= first_symbol) & (m < frame["kind"].size)
     z = z[:, ok]
     m = m[ok]
+    g = g[ok]
     pay = frame["kind"][m] == 2
     z = z[:, pay]
     m = m[pay]
+    g = g[pay]
     a = frame["points"][:, m]
     mod16 = bool(frame["is16"][m].any())
     err = np.abs(z - a) ** 2
     snr = 10 * np.log10(np.sum(np.abs(a) ** 2) / np.sum(err))
     gain = np.sum(np.real(np.conj(a) * z)) / np.sum(np.abs(a) ** 2)
     snr_fit = 10 * np.log10(np.sum(np.abs(a) ** 2) / np.sum(np.abs(z / gain - a) ** 2))
-    d = decide(z, mod16)
+    d = decide(z / g, mod16)
     rx_bits = code_bits(symbol_code(d, mod16), mod16)
     tx_code = frame["codes"][:, m]
     tx_bits = code_bits(tx_code if mod16 else tx_code & 3, mod16)
@@ -1031,10 +1106,14 @@ def evaluate(rx, c, frame, first_symbol=0, track_only=True):
     nbits = rx_bits.size
     d_fit = decide(z / gain, mod16)
     fit_errors = int(np.sum(code_bits(symbol_code(d_fit, mod16), mod16) != tx_bits))
-    return dict(framed=True, aligned=True, symbols=int(m.size), snr_db=float(snr),
-                snr_fit_db=float(snr_fit), gain=float(gain), bit_errors=errors,
-                bits=int(nbits), ber=errors / max(nbits, 1),
-                ber_gain_fit=fit_errors / max(nbits, 1), delta=delta)
+    score = dict(framed=True, aligned=True, symbols=int(m.size), snr_db=float(snr),
+                 snr_fit_db=float(snr_fit), gain=float(gain), bit_errors=errors,
+                 bits=int(nbits), ber=errors / max(nbits, 1),
+                 ber_gain_fit=fit_errors / max(nbits, 1), delta=delta,
+                 demap_gain=float(np.mean(g)))
+    if arrays:
+        score.update(z=z, points=a, gains=g, tx_bits=tx_bits, mod16=mod16)
+    return score
 
 
 # ------------------------------------------------------------------------------

@@ -6,7 +6,8 @@
 Output SNR is the data-aided EVM SNR against the transmitted symbols, after
 the receiver's own phase, quadrant and X/Y resolution, with one real gain
 fitted per run (the DD-LMS output is MMSE-biased).  BER counts payload bits
-of both polarizations with hard decisions on the fixed grid.
+of both polarizations with hard decisions against the demapper's levels,
+which for 16QAM are scaled by its measured output gain.
 """
 
 import functools
@@ -84,17 +85,19 @@ def test_awgn_ber_against_closed_form(mod, snr_db):
     assert snr_db - implied < 0.5
 
 
-@pytest.mark.xfail(reason="known issue: the three-tap tracker raises the penalty to about 0.53 dB")
 def test_16qam_ber_1e2_within_half_db():
-    # zero linewidth, 100 MHz offset, the SNR where theory gives about 1e-2
+    # Zero linewidth, 100 MHz offset, the SNR where theory gives about 1e-2.
+    # Seven superframes score about two after TRACK, which CMA reaches late
+    # with the settle count of 800 updates.
     snr_db = round(osd_theory.snr_for_ber("16qam", 1e-2), 2)
-    rx, stims = awgn_run("16qam", snr_db, 6, 2002, freq_hz=100e6)
+    rx, stims = awgn_run("16qam", snr_db, 7, 2002, freq_hz=100e6)
     score = steady(rx, stims)
     implied = osd_theory.implied_snr_db("16qam", score["ber"])
     print(f"\n16QAM at {snr_db} dB (theory BER 1e-2): BER {score['ber']:.4e}, "
           f"implied SNR {implied:.2f} dB, penalty {snr_db - implied:.2f} dB, "
           f"output SNR {score['snr_fit_db']:.2f} dB, BER with the output gain "
-          f"corrected {score['ber_gain_fit']:.4e}")
+          f"corrected {score['ber_gain_fit']:.4e}, demapper gain {score['demap_gain']:.4f} "
+          f"against the fitted {score['gain']:.4f}")
     assert snr_db - implied < 0.5
 
 
@@ -122,7 +125,6 @@ def test_acquisition_lone_within_32768_symbols():
     assert symbols is not None and symbols <= 32768
 
 
-@pytest.mark.xfail(reason="known issue: CMA settles after about 976 updates against the allowance of 800")
 def test_allowances_at_14db():
     rx, _ = lone_run()
     ctx = rx.ctxs[0]
