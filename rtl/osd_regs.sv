@@ -65,8 +65,8 @@ module osd_regs
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
 
-  // 16QAM steps, the tracker one step smaller than for QPSK
-  localparam logic [4:0] STEP_CMA_16QAM_RESET = 5'd6;
+  // 16QAM steps: CMA one step larger, the tracker one step smaller than QPSK
+  localparam logic [4:0] STEP_CMA_16QAM_RESET = 5'd5;
   localparam logic [4:0] STEP_DD_16QAM_RESET = 5'd7;
   localparam logic [4:0] TRK_STEP_16QAM_RESET = 5'd9;
 
