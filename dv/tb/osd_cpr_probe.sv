@@ -129,7 +129,7 @@ module osd_cpr_probe
         ys,
         int'(ctx_cfg.mod16),
         int'(ctx_cfg.cpr_window),
-        int'(ctx_cfg.trk_step),
+        int'(ctx_cfg.mod16 ? ctx_cfg.trk_step_16qam : ctx_cfg.trk_step),
         int'(ctx_cfg.ft_gain),
         int'(ctx_cfg.slip_pilots),
         int'(ctl.state),

@@ -106,9 +106,9 @@ module osd_ctx_probe
   function automatic void pack_cfg(int base, osd_ctx_cfg_t c);
     iv[base+0] = int'(c.enable);
     iv[base+1] = int'(c.mod16);
-    iv[base+2] = int'(c.step_cma);
+    iv[base+2] = int'(c.mod16 ? c.step_cma_16qam : c.step_cma);
     iv[base+3] = int'(c.step_rde);
-    iv[base+4] = int'(c.step_dd);
+    iv[base+4] = int'(c.mod16 ? c.step_dd_16qam : c.step_dd);
     iv[base+5] = int'(c.miss_limit);
     iv[base+6] = int'(c.cma_thresh);
     iv[base+7] = int'(c.cma_updates);

@@ -83,6 +83,7 @@ module osd_demap_probe
   longint unsigned checked_llr;
   longint unsigned checked_sts;
   bit              verbose;
+  int              model_on;
 
   // lane index from the first generate index in the instance path
   initial begin
@@ -96,7 +97,9 @@ module osd_demap_probe
         break;
       end
     end
-    verbose = $test$plusargs("verbose");
+    verbose  = $test$plusargs("verbose");
+    model_on = 1;
+    void'($value$plusargs("model=%d", model_on));
     osd_dm_attach(lane, CFG.p);
     $display("osd_demap model attached to lane %0d at %s", lane, path);
   end
@@ -131,12 +134,12 @@ module osd_demap_probe
                   exp_llr_tdata, exp_llr_tuser, exp_llr_tlast, exp_sts_valid, exp_sts_tdata,
                   exp_win_done, exp_win_pass);
 
-      // LLR stream
-      if (llr.tvalid != exp_llr_valid)
+      // LLR and status streams, off with the scoreboard (+model=0)
+      if (model_on != 0 && llr.tvalid != exp_llr_valid)
         osd_tb_pkg::osd_log::fail(
             $sformatf(
             "osd_demap lane %0d: llr valid %0d, model %0d", lane, llr.tvalid, exp_llr_valid));
-      else if (llr.tvalid) begin
+      else if (model_on != 0 && llr.tvalid) begin
         checked_llr++;
         if (384'(llr.tdata) != exp_llr_tdata || 11'(llr.tuser) != exp_llr_tuser || llr.tlast != exp_llr_tlast)
           osd_tb_pkg::osd_log::fail($sformatf(
@@ -151,12 +154,11 @@ module osd_demap_probe
                                     ));
       end
 
-      // status stream
-      if (sts.tvalid != exp_sts_valid)
+      if (model_on != 0 && sts.tvalid != exp_sts_valid)
         osd_tb_pkg::osd_log::fail(
             $sformatf(
             "osd_demap lane %0d: status valid %0d, model %0d", lane, sts.tvalid, exp_sts_valid));
-      else if (sts.tvalid) begin
+      else if (model_on != 0 && sts.tvalid) begin
         checked_sts++;
         if (verbose) $display("osd_demap lane %0d status %h", lane, sts.tdata);
         if (128'(sts.tdata) != exp_sts_tdata)

@@ -106,9 +106,9 @@ module osd_upd_probe
         automatic int o = UO_STRIDE * c;
         iv[b+0]  = int'(ctx_cfg[c].enable);
         iv[b+1]  = int'(ctx_cfg[c].mod16);
-        iv[b+2]  = int'(ctx_cfg[c].step_cma);
+        iv[b+2]  = int'(ctx_cfg[c].mod16 ? ctx_cfg[c].step_cma_16qam : ctx_cfg[c].step_cma);
         iv[b+3]  = int'(ctx_cfg[c].step_rde);
-        iv[b+4]  = int'(ctx_cfg[c].step_dd);
+        iv[b+4]  = int'(ctx_cfg[c].mod16 ? ctx_cfg[c].step_dd_16qam : ctx_cfg[c].step_dd);
         iv[b+5]  = int'(ctx_cfg[c].miss_limit);
         iv[b+6]  = int'(ctx_cfg[c].cma_thresh);
         iv[b+7]  = int'(ctx_cfg[c].cma_updates);
