@@ -168,8 +168,8 @@ below. A figure in any document names the make target that measured it.
        dumps), 16QAM alone in ``fxp_offset_16qam``
    * - 16QAM BER, zero linewidth
      - within 0.5 dB of AWGN theory at 1e-2
-     - ``make test-py`` (model), ``ber_16qam`` and ``ber_16qam_r1`` (RTL,
-       ``llr_ber.py`` on the LLR dump)
+     - ``make test-py`` (model), ``ber_16qam``, ``ber_16qam_r1`` and
+       ``ber_16qam_full`` (RTL, ``llr_ber.py`` on the LLR dump)
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
@@ -260,7 +260,8 @@ them.
    * - Build (NSC, P, taps)
      - Tests
    * - 4, 8, 11 (default)
-     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``
+     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
+       ``ber_16qam_full``
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
        ``corner``, ``resets``
@@ -376,6 +377,19 @@ The other new tests are listed below with their outcome.
      - pass, four losses raise the cause, the fourth with ``lol_count``
        held at 65,535 by a force (known issue 27)
      - 3 s
+   * - ``buf_error``
+     - 2, 4, 7
+     - pass, the starved lane keeps TRACK with no flag, the buffer
+       overflows after 23,065 cycles of back-to-back beats at -100 ppm,
+       one flagged record, one loss of lock, TRACK again 17,700 symbols
+       later, the neighbour's streams bit-identical in both runs
+     - 126 s
+   * - ``iso_mod``
+     - 2, 4, 7
+     - pass, one QPSK record and then 16QAM records, the gain kept across
+       the change (0x3F40, then 0x3E9D), no loss of lock, the neighbour's
+       streams bit-identical in both runs
+     - 33 s
 
 8 Coverage
 ==========
