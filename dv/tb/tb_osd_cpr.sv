@@ -95,12 +95,13 @@ module tb_osd_cpr #(
   endtask
 
   task automatic new_cfg();
-    ctx_cfg.mod16       = rng.range(0, 1) == 1;
-    ctx_cfg.cpr_window  = 6'(rng.range(0, 40));
-    ctx_cfg.trk_step    = 5'(rng.range(8, 14));
-    ctx_cfg.ft_gain     = 5'(rng.range(5, 12));
-    ctx_cfg.slip_pilots = 4'(rng.range(0, 4));
-    epoch               = !epoch;
+    ctx_cfg.mod16          = rng.range(0, 1) == 1;
+    ctx_cfg.cpr_window     = 6'(rng.range(0, 40));
+    ctx_cfg.trk_step       = 5'(rng.range(8, 14));
+    ctx_cfg.trk_step_16qam = 5'(rng.range(8, 14));
+    ctx_cfg.ft_gain        = 5'(rng.range(5, 12));
+    ctx_cfg.slip_pilots    = 4'(rng.range(0, 4));
+    epoch                  = !epoch;
   endtask
 
   initial begin

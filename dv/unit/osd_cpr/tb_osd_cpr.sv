@@ -313,7 +313,7 @@ module tb_osd_cpr;
         if (w == 0) w = 1;
         if (w > 32) w = 32;
         cfg_window = w;
-        cfg_trk_step = int'(in.cfg.trk_step);
+        cfg_trk_step = int'(in.cfg.mod16 ? in.cfg.trk_step_16qam : in.cfg.trk_step);
         cfg_ft_gain = int'(in.cfg.ft_gain);
         cfg_slip_pilots = int'(in.cfg.slip_pilots);
       end
@@ -1067,6 +1067,7 @@ module tb_osd_cpr;
     ctx_cfg.mod16 = mod16;
     ctx_cfg.cpr_window = 6'(window);
     ctx_cfg.trk_step = 5'(trk_step);
+    ctx_cfg.trk_step_16qam = 5'(trk_step);
     ctx_cfg.ft_gain = 5'(ft_gain);
     chan.mod16 = mod16;
     epoch = !epoch;
