@@ -98,16 +98,19 @@ module osd_demap_probe
       end
     end
     verbose  = $test$plusargs("verbose");
+    // +model=0 runs the RTL alone, for figures measured before a model change
     model_on = 1;
     void'($value$plusargs("model=%d", model_on));
-    osd_dm_attach(lane, CFG.p);
-    $display("osd_demap model attached to lane %0d at %s", lane, path);
+    if (model_on != 0) begin
+      osd_dm_attach(lane, CFG.p);
+      $display("osd_demap model attached to lane %0d at %s", lane, path);
+    end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (model_on != 0 && !rst_n) begin
       osd_dm_reset(lane);
-    end else begin
+    end else if (model_on != 0) begin
       bit [8*24-1:0] xs;
       bit [8*24-1:0] ys;
       bit            exp_llr_valid;
@@ -134,12 +137,12 @@ module osd_demap_probe
                   exp_llr_tdata, exp_llr_tuser, exp_llr_tlast, exp_sts_valid, exp_sts_tdata,
                   exp_win_done, exp_win_pass);
 
-      // LLR and status streams, off with the scoreboard (+model=0)
-      if (model_on != 0 && llr.tvalid != exp_llr_valid)
+      // LLR stream
+      if (llr.tvalid != exp_llr_valid)
         osd_tb_pkg::osd_log::fail(
             $sformatf(
             "osd_demap lane %0d: llr valid %0d, model %0d", lane, llr.tvalid, exp_llr_valid));
-      else if (model_on != 0 && llr.tvalid) begin
+      else if (llr.tvalid) begin
         checked_llr++;
         if (384'(llr.tdata) != exp_llr_tdata || 11'(llr.tuser) != exp_llr_tuser || llr.tlast != exp_llr_tlast)
           osd_tb_pkg::osd_log::fail($sformatf(
@@ -154,11 +157,12 @@ module osd_demap_probe
                                     ));
       end
 
-      if (model_on != 0 && sts.tvalid != exp_sts_valid)
+      // status stream
+      if (sts.tvalid != exp_sts_valid)
         osd_tb_pkg::osd_log::fail(
             $sformatf(
             "osd_demap lane %0d: status valid %0d, model %0d", lane, sts.tvalid, exp_sts_valid));
-      else if (model_on != 0 && sts.tvalid) begin
+      else if (sts.tvalid) begin
         checked_sts++;
         if (verbose) $display("osd_demap lane %0d status %h", lane, sts.tdata);
         if (128'(sts.tdata) != exp_sts_tdata)
