@@ -285,7 +285,7 @@ on the three channels with those settings are listed below.
      - 0.36, 0.32, 0.45
      - 0.35, 0.31, 0.44
 
-The largest term is the zero LLR of the old rounding, 0.24 to 0.27 dB. The
+The largest term is the zero LLR of the old rounding, 0.24 to 0.26 dB. The
 gain bias costs 0.11 to 0.13 dB, and the gain-scaled levels of section 4.3
 recover all of it. With both the LLRs cost less than 0.01 dB against hard
 decisions. The blind phase search is as good as a data-aided estimate over
