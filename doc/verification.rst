@@ -359,9 +359,10 @@ The other new tests are listed below with their outcome.
      - 24 s
    * - ``resets``
      - 4, 2, 7
-     - pass, the reset in an access phase and every check of context 0
-       pass, and the soft resets of contexts 1 and 2 cut no superframe
-     - 38 s
+     - pass, the reset in an access phase passes, the soft reset of every
+       context cuts no superframe, and a read in the second cycle after
+       each TLAST finds CMA with no wait state and a beat on the lane
+     - 55 s
    * - ``backoff``
      - 2, 4, 7
      - pass, five BACKOFF periods of 4, 8, 16, 16 and 16 rounds, each
