@@ -115,16 +115,27 @@ are listed below.
        stream, while the other acquires; a tracking leaf that goes dark
        loses lock and acquires again when it returns
    * - ``resets``
-     - soft reset of every tracking context in traffic, then of every dark
-       context with APB accesses in the ``reset_req`` cycle, the clear
-       cycle and the cycle after it, an input beat in the first cycle after
-       the clear, and ``rst_n`` asserted in an APB access phase
+     - soft reset of every tracking context in traffic with an APB read
+       and an input beat in the first cycle after the clear, then of every
+       dark context with APB accesses in the ``reset_req`` cycle, the
+       clear cycle and the cycle after it, an input beat in the first
+       cycle after the clear, and ``rst_n`` asserted in an APB access phase
    * - ``sync_thresh``
      - ``SYNC_THRESH`` of 65 keeps one context from frame sync while the
        others acquire at 48, and 48 applied later gives TRACK
    * - ``lol_irq``
      - loss-of-lock cause, ``irq`` and W1C over several outages, the last
        with ``lol_count`` held at 65,535
+   * - ``iso_mod``
+     - a tracking context changes from QPSK to 16QAM at its superframe
+       boundary with its measured gain kept and no loss of lock, while a
+       neighbour's streams stay bit-identical to a run without the change
+   * - ``buf_error``
+     - a starved lane keeps TRACK with no flag, and an elastic-buffer
+       overflow from back-to-back beats sets the status flag and the
+       interrupt causes, counts one loss of lock and is followed by TRACK,
+       while a tracking neighbour's streams stay bit-identical to a run
+       without the overflow
    * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
@@ -154,11 +165,11 @@ below. A figure in any document names the make target that measured it.
    * - fixed-point penalty per subcarrier
      - output SNR within 0.3 dB of the floating-point model
      - ``fxp_*`` and ``corner_long_gaps`` (``fxp_penalty.py`` on the status
-       dumps)
+       dumps), 16QAM alone in ``fxp_offset_16qam``
    * - 16QAM BER, zero linewidth
      - within 0.5 dB of AWGN theory at 1e-2
-     - ``make test-py`` (model), ``ber_16qam`` (RTL, ``llr_ber.py`` on the
-       LLR dump)
+     - ``make test-py`` (model), ``ber_16qam``, ``ber_16qam_r1`` and
+       ``ber_16qam_full`` (RTL, ``llr_ber.py`` on the LLR dump)
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
@@ -227,6 +238,8 @@ The corner cases of the requirements and their tests are listed below.
      - ``corner`` (known issue)
    * - a leaf that never converges, a leaf that goes dark
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
+   * - elastic-buffer overflow and a starved lane
+     - ``unit-osd_tr`` (phase 3), ``buf_error``
 
 6 Builds
 ========
@@ -247,7 +260,8 @@ them.
    * - Build (NSC, P, taps)
      - Tests
    * - 4, 8, 11 (default)
-     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``
+     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
+       ``ber_16qam_full``
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
        ``corner``, ``resets``
@@ -345,9 +359,10 @@ The other new tests are listed below with their outcome.
      - 24 s
    * - ``resets``
      - 4, 2, 7
-     - pass, the reset in an access phase and every check of context 0
-       pass, and the soft resets of contexts 1 and 2 cut no superframe
-     - 38 s
+     - pass, the reset in an access phase passes, the soft reset of every
+       context cuts no superframe, and a read in the second cycle after
+       each TLAST finds CMA with no wait state and a beat on the lane
+     - 55 s
    * - ``backoff``
      - 2, 4, 7
      - pass, five BACKOFF periods of 4, 8, 16, 16 and 16 rounds, each
@@ -363,6 +378,19 @@ The other new tests are listed below with their outcome.
      - pass, four losses raise the cause, the fourth with ``lol_count``
        held at 65,535 by a force (known issue 27)
      - 3 s
+   * - ``buf_error``
+     - 2, 4, 7
+     - pass, the starved lane keeps TRACK with no flag, the buffer
+       overflows after 23,065 cycles of back-to-back beats at -100 ppm,
+       one flagged record, one loss of lock, TRACK again 17,700 symbols
+       later, the neighbour's streams bit-identical in both runs
+     - 126 s
+   * - ``iso_mod``
+     - 2, 4, 7
+     - pass, one QPSK record and then 16QAM records, the gain kept across
+       the change (0x3F40, then 0x3E9D), no loss of lock, the neighbour's
+       streams bit-identical in both runs
+     - 33 s
 
 8 Coverage
 ==========

@@ -83,6 +83,7 @@ module osd_demap_probe
   longint unsigned checked_llr;
   longint unsigned checked_sts;
   bit              verbose;
+  int              model_on;
 
   // lane index from the first generate index in the instance path
   initial begin
@@ -96,15 +97,20 @@ module osd_demap_probe
         break;
       end
     end
-    verbose = $test$plusargs("verbose");
-    osd_dm_attach(lane, CFG.p);
-    $display("osd_demap model attached to lane %0d at %s", lane, path);
+    verbose  = $test$plusargs("verbose");
+    // +model=0 runs the RTL alone, for figures measured before a model change
+    model_on = 1;
+    void'($value$plusargs("model=%d", model_on));
+    if (model_on != 0) begin
+      osd_dm_attach(lane, CFG.p);
+      $display("osd_demap model attached to lane %0d at %s", lane, path);
+    end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (model_on != 0 && !rst_n) begin
       osd_dm_reset(lane);
-    end else begin
+    end else if (model_on != 0) begin
       bit [8*24-1:0] xs;
       bit [8*24-1:0] ys;
       bit            exp_llr_valid;
