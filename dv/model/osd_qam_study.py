@@ -45,7 +45,7 @@ SCALE_RESET = 128
 # Channels: the float BER test and the two subcarriers of the top-level case
 # ------------------------------------------------------------------------------
 CHANNELS = {
-    "p8": (8, 11, dict(seed=2002, mods=("16qam",), n_symbols=7 * SF, start_symbol=3000,
+    "p8": (8, 11, dict(seed=2002, mods=("16qam",), n_symbols=6 * SF, start_symbol=3000,
                        snr_db=SNR_DB, freq_hz=100e6)),
     "p4a": (4, 7, dict(seed=2501, mods=("16qam",), n_symbols=8 * SF, start_symbol=2600,
                        snr_db=SNR_DB, freq_hz=100e6, rot_angle=0.4)),
@@ -56,7 +56,7 @@ RUNS = ("adapted", "ideal taps", "tracker off")
 
 # receiver defaults before the gain-referenced levels, for --before
 BEFORE = (("trk_step_16qam", 2.0 ** -7), ("mu_cma_16qam", 0.05), ("ft_gain", 2.0 ** -7),
-          ("slip_pilots", 2), ("cma_updates", 128), ("dd_updates", 100),
+          ("slip_pilots", 2), ("dd_updates", 100),
           ("snr_thresh_db", (("qpsk", 8.0), ("16qam", 12.0))))
 
 

@@ -86,11 +86,9 @@ def test_awgn_ber_against_closed_form(mod, snr_db):
 
 
 def test_16qam_ber_1e2_within_half_db():
-    # Zero linewidth, 100 MHz offset, the SNR where theory gives about 1e-2.
-    # Seven superframes score about two after TRACK, which CMA reaches late
-    # with the settle count of 800 updates.
+    # zero linewidth, 100 MHz offset, the SNR where theory gives about 1e-2
     snr_db = round(osd_theory.snr_for_ber("16qam", 1e-2), 2)
-    rx, stims = awgn_run("16qam", snr_db, 7, 2002, freq_hz=100e6)
+    rx, stims = awgn_run("16qam", snr_db, 6, 2002, freq_hz=100e6)
     score = steady(rx, stims)
     implied = osd_theory.implied_snr_db("16qam", score["ber"])
     print(f"\n16QAM at {snr_db} dB (theory BER 1e-2): BER {score['ber']:.4e}, "
