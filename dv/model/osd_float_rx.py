@@ -73,11 +73,16 @@ class RxCfg:
     dd_updates: int = 100
     sing_thresh: float = 0.25
 
-    # lane loops
-    tr_kp: float = 2.0 ** -6         # SYNC and TRACK
-    tr_ki: float = 2.0 ** -17
-    tr_kp_acq: float = 2.0 ** -6     # CMA and FOE
-    tr_ki_acq: float = 2.0 ** -17
+    # lane loops, per window and per sample of detector error
+    tr_kp: float = 2.0 ** -12        # TRACK, increment held for a window
+    tr_ki: float = 2.0 ** -17        # increment added to the integrator
+    tr_kp_acq: float = 2.0 ** -11    # other states
+    tr_ki_acq: float = 2.0 ** -16
+    ted_window: int = 256            # symbols per determinant
+    ted_det_shift: int = 12          # windows with a small determinant are dropped
+    ted_delay: int = 48              # beats to the correction, the hardware takes 46 cycles
+    tr_clamp: float = 1.5e-4         # integrator clamp, samples per sample
+    ted_gardner: bool = False        # plain Gardner error, the trace of the same products
     cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
@@ -198,10 +203,22 @@ class Lane:
         self.pos = 1.0
         self.tr_freq = 0.0
         self.tr_int = 0.0
+        self.tr_prop = 0.0
         self.tr_adjust = 0.0
         self.tracking = False
+        self.in_track = False
         self.gard_prev = np.zeros((2, 2), dtype=complex)
-        self.power = 90.0 ** 2
+        self.ted_acc = np.zeros((2, 2), dtype=complex)
+        self.ted_dacc = 0.0
+        self.ted_energy = 0.0
+        self.ted_beats = 0
+        self.ted_pending = collections.deque()
+        self.ted_parity = 0
+        self.ted_trace = 0.0
+        self.ted_used = 0
+        self.ted_dropped = 0
+        self.tr_int_track = 0.0
+        self.parity = 0
         self.beat_count = 0
         # osd_mimo
         self.bank = np.zeros((4, self.ntaps), dtype=complex)
@@ -241,6 +258,10 @@ class Lane:
         self.snr_count = 0
 
     def cma_entry(self):
+        self.tr_int = self.tr_int_track
+        self.tr_prop = 0.0
+        self.tr_freq = self.tr_int
+        self.parity = self.ted_parity
         self.nco_acq = 0.0
         self.ft_word = 0.0
         self.ft_pending.clear()
@@ -275,7 +296,7 @@ class Lane:
             weight = cubic_weights(where - base)
             out = sum(weight[i] * self.buf[:, base - 1 + i] for i in range(4))
             beats.append(out)
-            self.gardner(out)
+            self.ted(out)
             self.pos += p2 * step + self.tr_adjust
             self.tr_adjust = 0.0
             drop = int(math.floor(self.pos)) - 1
@@ -284,22 +305,57 @@ class Lane:
                 self.pos -= drop
         return beats
 
-    def gardner(self, s):
+    def ted(self, s):
+        """Clock-tone matrix of the beat, and the loop once per window."""
         ext = np.concatenate([self.gard_prev, s], axis=1)
         self.gard_prev = s[:, -2:]
         centre = ext[:, 2::2]
         mid = ext[:, 1:-1:2]
         prev = ext[:, 0:-2:2]
-        error = np.sum(np.real((prev - centre) * np.conj(mid)))
-        self.power += (np.mean(np.abs(s) ** 2) - self.power) / 64
-        error /= self.power * self.p * 2
-        if self.tracking:
+        g = mid @ np.conj(prev - centre).T
+        sign = (-1.0) ** np.arange(s.shape[1])
+        d = (s * sign) @ np.conj(s).T
+        self.ted_acc += d - 0.5j * (g + np.conj(g).T)
+        self.ted_dacc += float(np.real(np.trace(d)))
+        self.ted_energy += float(np.sum(np.abs(s) ** 2))
+        self.ted_beats += 1
+
+        while self.ted_pending and self.ted_pending[0][0] <= self.beat_count:
+            self.tr_loop(self.ted_pending.popleft()[1])
+        if self.ted_beats * self.p < self.cfg.ted_window:
+            return
+        c = self.ted_acc
+        det = c[0, 0] * c[1, 1] - c[0, 1] * c[1, 0]
+        if self.cfg.ted_gardner:
+            det = np.trace(c)
+        self.ted_parity = int(self.ted_dacc < 0)
+        self.ted_trace = self.ted_dacc
+        # max(|Re|, |Im|) stands for |det|, as in the hardware
+        error = 0.0
+        if max(abs(det.real), abs(det.imag)) * 2.0 ** self.cfg.ted_det_shift >= self.ted_energy ** 2:
+            self.ted_used += 1
+            error = -np.angle(det) / (2 * math.pi)
+            if self.cfg.ted_gardner:
+                error *= 2
+        else:
+            self.ted_dropped += 1
+        self.ted_pending.append((self.beat_count + self.cfg.ted_delay, error))
+        self.ted_acc = np.zeros((2, 2), dtype=complex)
+        self.ted_dacc = 0.0
+        self.ted_energy = 0.0
+        self.ted_beats = 0
+
+    def tr_loop(self, error):
+        if self.in_track:
             kp, ki = self.cfg.tr_kp, self.cfg.tr_ki
         else:
             kp, ki = self.cfg.tr_kp_acq, self.cfg.tr_ki_acq
-        self.tr_int += ki * error
-        self.tr_freq = self.tr_int
-        self.tr_adjust += kp * error
+        clamp = self.cfg.tr_clamp
+        self.tr_int = min(max(self.tr_int + ki * error, -clamp), clamp)
+        self.tr_prop = kp * error
+        self.tr_freq = self.tr_int + self.tr_prop
+        if self.in_track:
+            self.tr_int_track = self.tr_int
 
     def centroid(self, taps):
         energy = np.sum(np.abs(taps) ** 2, axis=0)
@@ -309,9 +365,16 @@ class Lane:
         return float(np.sum(k * energy) / max(np.sum(energy), 1e-30))
 
     def centroid_report(self, taps):
+        # The taps may settle on either sample parity, and a row shift moves
+        # the centroid by a tap, so only the part off the nearest tap counts.
         error = self.centroid(taps) - self.centre
+        error -= math.floor(error + 0.5)
         self.tr_adjust -= self.cfg.cent_kp * error
-        self.tr_int -= self.cfg.cent_ki * error
+        clamp = self.cfg.tr_clamp
+        self.tr_int = min(max(self.tr_int - self.cfg.cent_ki * error, -clamp), clamp)
+        self.tr_freq = self.tr_int + self.tr_prop
+        if self.in_track:
+            self.tr_int_track = self.tr_int
 
     # --------------------------------------------------------------------------
     # osd_mimo
@@ -665,7 +728,7 @@ class Receiver:
         lane = self.lanes[c]
         if state == CMA:
             lane.cma_entry()
-            self.engine.init_taps(c, lane.centre)
+            self.engine.init_taps(c, lane.centre + lane.parity)
             ctx.update(settle=0, cma_round=self.round, edge=False, edge_tried=False,
                        snr_win=None, dd=0, sync_updates=0, rde_done=False)
             self.windows[c].clear()
@@ -777,6 +840,7 @@ class Receiver:
         if self.state[c] == OFF:
             return
         lane.tracking = self.state[c] in (SYNC, TRACK)
+        lane.in_track = self.state[c] == TRACK
         for s in lane.tr_accept(beat, cyc):
             tag = dict(beat_idx=lane.beat_count % (SF_SYMBOLS // lane.p),
                        stream=lane.beat_count * lane.p, nco_epoch=lane.nco_epoch,

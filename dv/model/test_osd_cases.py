@@ -181,10 +181,8 @@ def check_dgd_case(case, sc):
 
 # Both modulations, both signs of the offset, principal states at 45 degrees
 @pytest.mark.parametrize("case,sc", [
-    pytest.param("dgd_half_psp45", 0, marks=pytest.mark.xfail(
-        reason="known issue: the timing loop drifts at DGD of T/2")),
-    pytest.param("dgd_half_psp45", 1, marks=pytest.mark.xfail(
-        reason="known issue: the timing loop drifts at DGD of T/2")),
+    ("dgd_half_psp45", 0),
+    ("dgd_half_psp45", 1),
 ])
 def test_dgd_half_holds(case, sc):
     check_dgd_case(case, sc)

@@ -14,14 +14,8 @@ from test_osd_cases import check_dgd_case
 
 MATRIX = [(case, sc) for case in ("dgd_half_psp0", "dgd_half_psp22", "dgd_half_psp45")
           for sc in range(4)]
-FAILING = set(MATRIX)
 
 
-@pytest.mark.parametrize("case,sc", [
-    pytest.param(case, sc, marks=pytest.mark.xfail(
-        reason="known issue: the timing loop drifts at DGD of T/2"))
-    if (case, sc) in FAILING else (case, sc)
-    for case, sc in MATRIX
-])
+@pytest.mark.parametrize("case,sc", MATRIX)
 def test_dgd_matrix(case, sc):
     check_dgd_case(case, sc)
