@@ -526,7 +526,10 @@ while that context's APPLY is pending. A refused write changes nothing.
 
 Every entry to CMA initializes the taps and clears the NCO acquisition word,
 the CPR frequency integrator, the unwrapper, the polarization tracker, the
-X/Y swap and the quadrant offsets (``cma_entry``).
+X/Y swap and the quadrant offsets (``cma_entry``). The initial spike sits on
+the symbol-centre parity that ``osd_tr`` holds at the entry
+(``ted_parity``), and the timing integrator restarts from its last value in
+TRACK.
 
 11.2 Short SNR window
 ---------------------

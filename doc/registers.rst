@@ -202,7 +202,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 12:8, 20:16, 28:24
      - ``tr_kp``, ``tr_ki``, ``tr_kp_acq``, ``tr_ki_acq``
-     - 0x09040C06
+     - 0x100B110C
    * - 0x10
      - ``LOOP_GAINS``
      - SH
@@ -251,6 +251,12 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - 6:0
      - ``sync_thresh``, header symbols to match of 64
      - 48
+   * - 0x30
+     - ``TED``
+     - SH
+     - 5:0, 12:8
+     - ``ted_window`` (units of 8 symbols), ``ted_det_shift``
+     - 0x00000C20
    * - 0x40
      - ``STATE``
      - RO
@@ -312,7 +318,11 @@ scale of ``cma_thresh``, ``FOE_THRESH`` and the loop gains is set by the
 consuming units. ``osd_demap`` applies ``llr_scale_16qam`` to beats
 demapped as 16QAM and ``llr_scale_qpsk`` to QPSK beats. The header search
 of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
-symbols match.
+symbols match. The timing detector of ``osd_tr`` takes
+``8 * ted_window`` symbols per window (0 acts as 1) and drops a window whose
+determinant is below ``2^-ted_det_shift`` of the squared window energy.
+``ted_window`` should be at least ``2 * p``, because a window that closes
+while the previous determinant is still being formed is discarded.
 
 10.2.4 Shadow copy
 ^^^^^^^^^^^^^^^^^^

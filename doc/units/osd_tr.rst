@@ -8,18 +8,19 @@ osd_tr unit specification
 ``osd_tr`` is the front of one lane. It derotates every input sample by the
 carrier NCO, stores the derotated samples in an elastic buffer, and
 resamples them with a cubic Farrow interpolator so that each output beat has
-exactly two samples per symbol with even samples on symbol centres. A
-Gardner detector on the output beats drives a proportional-integral timing
-loop. The energy centroid of the context's taps, reported by the engine
-after each served slot, is a second error input of the same loop with its
-own proportional and integral gains, which keeps the equalizer taps
-centred. At a DGD of half a symbol the summed Gardner error has no slope,
-and the centroid does not take its place: the taps follow a timing change
-too slowly, and the right taps have their centroid off zero, so the
-integral path learns a false clock offset (see the known-issues list). The
-unit also keeps
-the superframe beat counter, carries out the symbol slip at frame lock, and
-watches the input for missing beats.
+exactly two samples per symbol. A clock-tone detector over both
+polarizations drives a proportional-integral timing loop once per window of
+about 256 symbols. Its error is the argument of the determinant of a 2x2
+clock-tone matrix, which follows the mean timing of the two principal
+states at every DGD up to half a symbol and every principal-state angle,
+where the Gardner error summed over X and Y has no slope. The loop locks
+with either even or odd samples on symbol centres, and the parity it holds
+at an entry to CMA places the engine's initial spike. The energy centroid
+of the context's taps, reported by the engine after each served slot, is a
+second error input of the same loop with its own proportional and integral
+gains, which keeps the equalizer taps centred on a whole tap. The unit also
+keeps the superframe beat counter, carries out the symbol slip at frame
+lock, and watches the input for missing beats.
 
 The data path is shown below. The numbers are the cycles, counted from the
 cycle in which the input beat is presented, at which each result is
@@ -32,7 +33,12 @@ visible.
         -> taps (8) -> Farrow coefficients (9) -> Horner 1 (10)
         -> Horner 2 (11) -> tr_beat (12)
    tr_beat (12) -> detector products (13) -> sums (14, 15, 16)
-        -> gain shifts (17) -> loop registers (18)
+        -> window registers (w = 17, last beat of a window)
+   w -> alignment (w + 1, w + 2, w + 3) -> operands (w + 4 to w + 14)
+        -> products (w + 5 to w + 15) -> determinant (w + 16)
+        -> magnitude, S2 (w + 17) -> USED, X0, Y0 (w + 18)
+        -> CORDIC (w + 19 to w + 31) -> ERR (w + 32) -> gain shifts (w + 33)
+        -> loop registers (w + 34)
 
 The centroid path is shown below, counted from the cycle ``r`` in which a
 report is presented.
@@ -73,7 +79,8 @@ specification, section 6.
      - in
      - ``osd_ctx_cfg_t``
      - active control set, ``tr_kp``, ``tr_ki``, ``tr_kp_acq``,
-       ``tr_ki_acq``, ``cent_kp`` and ``cent_ki`` are used
+       ``tr_ki_acq``, ``cent_kp``, ``cent_ki``, ``ted_window`` and
+       ``ted_det_shift`` are used
    * - ``cfg_epoch``
      - in
      - 1
@@ -126,6 +133,10 @@ specification, section 6.
      - out
      - 32
      - total NCO frequency word, registered
+   * - ``ted_parity``
+     - out
+     - 1
+     - symbol-centre parity held since the last CMA entry, registered
 
 3 Cycle conventions
 ===================
@@ -324,7 +335,7 @@ are
    c    = 2P + e                           (2P - 1, 2P or 2P + 1)
    MU'  = adv - e * 2^21
 
-and ``KICK`` is consumed (section 7.3).
+and ``KICK`` is consumed (section 7.6).
 
 6.2 Sample positions
 --------------------
@@ -366,73 +377,265 @@ output equals ``x0`` exactly.
 7 Timing loop
 =============
 
-7.1 Gardner detector
---------------------
+7.1 Clock-tone products
+-----------------------
 
-For each output beat, with ``y[0]`` to ``y[2P - 1]`` the samples of one
-polarization and ``q[0]``, ``q[1]`` the samples ``2P - 2`` and ``2P - 1`` of
-the previous output beat (zero after reset or clear), the term of symbol
-``n`` (``n = 0`` to ``P - 1``) is
+The detector works on the samples of each output beat of both
+polarizations together. For a beat visible at ``tr_beat`` in cycle ``b``,
+``x[i]`` and ``y[i]`` (``i = 0`` to ``2P - 1``) are its samples, and
+``qx[0]``, ``qx[1]``, ``qy[0]`` and ``qy[1]`` are the samples ``2P - 2``
+and ``2P - 1`` of the previous output beat (zero after reset or clear).
+For symbol ``n`` (``n = 0`` to ``P - 1``) and each polarization ``a`` the
+centre, midpoint and difference are
 
 .. code-block:: text
 
-   a   = y[2n]
-   b   = (n == 0) ? q[0] : y[2n - 2]
-   h   = (n == 0) ? q[1] : y[2n - 1]
-   g_n = (b.re - a.re) * h.re + (b.im - a.im) * h.im
+   c_a(n) = a[2n]
+   m_a(n) = (n == 0) ? qa[1] : a[2n - 1]
+   d_a(n) = ((n == 0) ? qa[0] : a[2n - 2]) - c_a(n)        (11 bits)
 
-and the detector output is ``G``, the sum of ``g_n`` over the ``P`` symbols
-and both polarizations. ``G`` is positive when the samples are taken early.
-It is normalized to eight symbols, ``GN = G * (8 / P)``, a 25-bit signed
-value.
+and the beat gives the nine sums below, with ``s(i) = +1`` for even ``i``
+and ``-1`` for odd ``i``, and ``|v|^2 = v.re^2 + v.im^2``.
 
-7.2 Proportional-integral loop
-------------------------------
+.. code-block:: text
+
+   QX  = sum_i s(i) |x[i]|^2
+   QY  = sum_i s(i) |y[i]|^2
+   E   = sum_i (|x[i]|^2 + |y[i]|^2)
+   R   = sum_i s(i) (x[i].re y[i].re + x[i].im y[i].im)
+   I   = sum_i s(i) (x[i].im y[i].re - x[i].re y[i].im)
+   GX  = sum_n (m_x.re d_x.re + m_x.im d_x.im)
+   GY  = sum_n (m_y.re d_y.re + m_y.im d_y.im)
+   TR  = sum_n (m_x.re d_y.re + m_x.im d_y.im + d_x.re m_y.re + d_x.im m_y.im)
+   TI  = sum_n (m_x.im d_y.re - m_x.re d_y.im + d_x.im m_y.re - d_x.re m_y.im)
+
+Every sum is exact. The products are the ``28P`` real products of the
+beat, ``8P`` squares, ``8P`` products of ``x`` and ``y``, and ``12P``
+products of a midpoint and a difference. Each product is registered in the
+stage after ``b`` and the sums are formed by three stages of four-input
+adders, so they are visible in cycle ``b + 4`` as 27-bit signed values.
+
+In matrix terms, with ``r`` the 2-vector ``[x, y]``, the clock-tone matrix
+of the window is ``C = D - j (G + G^H) / 2`` with ``D = sum s(i) r r^H``
+and ``G = sum m (d)^H``. Its entries are
+
+.. code-block:: text
+
+   C_xx = QX - j GX        C_xy = (R + j I) - j (TR + j TI) / 2
+   C_yy = QY - j GY        C_yx = conj(R + j I) - j (TR - j TI) / 2
+
+summed over the beats of the window. ``GX + GY`` is the Gardner error of
+the previous version of this unit, and ``QX + QY`` is the real part of
+``tr D``.
+
+7.2 Window
+----------
+
+The window is ``NB = max(ted_window, 1) * 8 / P`` beats, which is
+``8 * max(ted_window, 1)`` symbols at every ``P``. The window count
+``WC`` (9 bits) and nine accumulators (32 bits signed, one per sum) are
+updated at the end of every active cycle ``b + 4`` in which the sums of a
+beat are visible. The sums of a beat reach the window only when the unit is
+active in every cycle from ``b`` to ``b + 4``.
+
+* If ``WC >= NB - 1`` the beat closes the window. The window values are
+  the accumulators plus the beat's sums, ``WC`` and the accumulators load
+  zero, and ``PAR_LAST`` loads one when ``QX + QY`` of the window values is
+  negative and zero otherwise.
+* Otherwise each accumulator adds the beat's sum and ``WC`` increments.
+
+A window that closes while the sequencer of section 7.3 is idle
+(``SEQ = 0`` in cycle ``b + 4``) is taken. Its window values are loaded
+into the window registers at the end of cycle ``b + 4`` and ``SEQ`` loads
+16. A window that closes while ``SEQ`` is not zero is discarded, and only
+its ``PAR_LAST`` is kept. With ``ted_window >= 2P`` no window is
+discarded. ``ted_window`` is taken in cycle ``b + 4``.
+
+The sums and the accumulators are wide enough for every window of 63 units
+at full-scale input, so no sum wraps.
+
+7.3 Exponent alignment and determinant
+--------------------------------------
+
+``w = b + 5`` is the first cycle in which the window registers of a taken
+window are visible. ``SEQ`` decrements by one at the end of every active
+cycle in which it is not zero, so it reads 16 in cycle ``w`` and zero
+from cycle ``w + 16``. The steps below are tied to the cycles of the
+window.
+
+The nine values ``V[k]`` (33 bits signed) are the window registers with
+every value except ``TR`` and ``TI`` doubled, in the order ``2 QX``,
+``2 QY``, ``2 GX``, ``2 GY``, ``2 R``, ``2 I``, ``TR``, ``TI``, ``2 E``.
+They bring the window to ``C2 = 2 C``, whose determinant has the argument
+of ``det C`` without a halving.
+
+.. code-block:: text
+
+   cycle w       ORV   = OR over k of (V[k] xor (V[k] >>> 32))     (33 bits)
+   cycle w + 1   L     = index of the highest one of ORV, plus one (0 if ORV = 0)
+                 S     = max(L - 15, 0)
+   cycle w + 2   A[k]  = V[k] >>> S                               (16 bits signed)
+
+Each line is registered at the end of its cycle. ``A[k]`` lies in
+``-2^15`` to ``2^15 - 1`` and is visible from cycle ``w + 3``. The names
+``a1 a2 b1 b2 r i t1 t2 e`` stand for ``A[0]`` to ``A[8]`` in the order
+above.
+
+The determinant uses one 16 by 16 signed multiplier. In cycle ``w + 3 +
+k`` (``k = 0`` to 10) the operand pair ``k`` of the table below is
+registered. The product (32 bits signed) is registered in the next cycle,
+and it is added into ``RE``, ``IM`` or ``EE`` at the end of cycle ``w +
+5 + k``. ``RE`` and ``IM`` are 34 bits signed and ``EE`` is 32 bits.
+
+.. list-table:: Multiplier schedule
+   :header-rows: 1
+
+   * - ``k``
+     - Operands
+     - Update at the end of cycle ``w + 5 + k``
+   * - 0
+     - ``a1 * a2``
+     - ``RE = product``
+   * - 1
+     - ``b1 * b2``
+     - ``RE = RE - product``
+   * - 2
+     - ``r * r``
+     - ``RE = RE - product``
+   * - 3
+     - ``i * i``
+     - ``RE = RE - product``
+   * - 4
+     - ``t1 * t1``
+     - ``RE = RE + product``
+   * - 5
+     - ``t2 * t2``
+     - ``RE = RE + product``
+   * - 6
+     - ``r * t1``
+     - ``IM = 2 * product``
+   * - 7
+     - ``i * t2``
+     - ``IM = IM + 2 * product``
+   * - 8
+     - ``a1 * b2``
+     - ``IM = IM - product``
+   * - 9
+     - ``b1 * a2``
+     - ``IM = IM - product``
+   * - 10
+     - ``e * e``
+     - ``EE = product``
+
+``RE + j IM`` is then ``det C2`` at the scale ``2^-2S`` and ``EE`` is
+``(2 E)^2`` at the same scale. All three are final in cycle ``w + 16``.
+
+7.4 Threshold and angle
+-----------------------
+
+The window is used when its determinant is not small against the window
+energy. With ``|v|`` the exact magnitude of a signed value,
+
+.. code-block:: text
+
+   cycle w + 16  M     = max(|RE|, |IM|)                           (34 bits)
+                 OR2   = (RE xor (RE >>> 33)) or (IM xor (IM >>> 33))
+                 L2    = index of the highest one of OR2, plus one (0 if OR2 = 0)
+                 S2    = max(L2 - 15, 0)
+   cycle w + 17  USED  = M > (EE >> ted_det_shift)
+                 X0    = RE >>> S2,  Y0 = IM >>> S2                (16 bits signed)
+
+are registered at the end of their cycles, with ``ted_det_shift`` taken in
+cycle ``w + 17``. ``M`` is at most ``sqrt(2)`` times ``|det|``, and the
+test compares ``|det C|`` with ``(sum |r|^2)^2 / 2^ted_det_shift`` within
+that factor.
+
+The argument of ``X0 + j Y0`` comes from a CORDIC in vectoring mode with
+one stage per step. ``X`` and ``Y`` are 20 bits signed and ``Z``, the angle
+in units of ``2^-16`` turn, is 18 bits signed. The first stage (cycle
+``w + 18``) turns the vector into the right half plane.
+
+.. code-block:: text
+
+   if X0 >= 0:        X = 4 X0,   Y = 4 Y0,   Z = 0
+   else if Y0 >= 0:   X = -4 X0,  Y = -4 Y0,  Z = 2^15
+   else:              X = -4 X0,  Y = -4 Y0,  Z = -2^15
+
+Step ``i`` (``i = 0`` to 11, cycle ``w + 19 + i``) is
+
+.. code-block:: text
+
+   if Y >= 0:  X' = X + (Y >>> i),  Y' = Y - (X >>> i),  Z' = Z + ATAN[i]
+   else:       X' = X - (Y >>> i),  Y' = Y + (X >>> i),  Z' = Z - ATAN[i]
+
+with ``ATAN[i] = round(2^16 * atan(2^-i) / (2 pi))``, the constants 8192,
+4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10 and 5. The output stage
+(cycle ``w + 31``) forms the error, 12 bits signed in units of ``2^-12``
+sample, positive when the samples are taken early.
+
+.. code-block:: text
+
+   ERR = sat_12(-((Z + 8) >>> 4))
+
+``ERR`` and ``USED`` are visible in cycle ``w + 32``. A full turn of
+``det C`` is one sample of the mean timing of the two principal states,
+so the error wraps at half a sample (``T/4``) and its stable points repeat
+every sample. The same holds for each principal state alone at a DGD of
+zero.
+
+7.5 Loop update
+---------------
 
 The gains are ``kp = tr_kp`` and ``ki = tr_ki`` when ``ctl.state`` is
-``LOCK_TRACK`` in cycle ``t + 16``, and ``tr_kp_acq`` and ``tr_ki_acq``
-otherwise. Here ``t + 12`` is the cycle in which the beat is visible at
-``tr_beat`` and ``G`` is visible in cycle ``t + 16``. The products and sums
-advance only in active cycles, so a beat reaches the loop registers only
-when the unit is active in every cycle from ``t + 12`` to ``t + 17``. The
-integrator ``INTEG`` (signed, units of ``2^-33`` sample per sample,
-``|INTEG| <= 2^27``) and ``DELTA`` are then updated at the end of cycle
-``t + 17`` from registers loaded at the end of cycle ``t + 16``.
+``LOCK_TRACK`` in cycle ``w + 32``, and ``tr_kp_acq`` and ``tr_ki_acq``
+otherwise. Every taken window makes one loop update.
 
 .. code-block:: text
 
-   prop   = GN >>> kp                                  (end of t + 16)
-   inc    = (GN * 2^9) >>> ki                          (end of t + 16, 34 bits)
-   DELTA  = clamp(prop + (INTEG >>> 12), 2^15)          (end of t + 17)
+   prop   = USED ? (ERR * 2^9) >>> kp : 0                 (end of w + 32, 21 bits)
+   inc    = USED ? (ERR * 2^21) >>> ki : 0                (end of w + 32, 33 bits)
+   DELTA  = clamp(prop + (INTEG >>> 12), 2^15)            (end of w + 33)
 
-``DELTA`` uses the integrator value before the update. A decision in cycle
-``t + 18`` or later uses the new ``DELTA``. The integral path therefore
-runs ``2^-3`` below its register gain, which sets the damping at the
-default gains (section 11). Apart from a reset or clear, ``DELTA`` changes
-only at a Gardner update. The integrator update, which also takes the
-centroid increment, is given in section 7.4.
+``DELTA`` uses the integrator value before the update, and a decision in
+cycle ``w + 34`` or later uses the new value. The proportional term stays
+in ``DELTA`` until the next loop update, so one window of ``ERR`` moves the
+timing by about ``16 * ted_window * 2^-kp`` times the error. A window that
+is not used still updates ``DELTA``, with ``prop = 0``, so a proportional
+term never outlives its window. Apart from a reset, a clear or a CMA entry,
+``DELTA`` changes only at a loop update.
 
-7.3 Tap centroid
+The whole path, from the emission of a window's last beat to the first
+emission that uses its correction, is 46 cycles (section 11).
+
+7.6 Tap centroid
 ----------------
 
 A centroid report (``tr_ctl.cent_valid``) gives the energy centroid of the
 context's taps, ``centroid`` (12 bits, signed) in taps off centre, Q5.6,
 positive when the energy sits at higher tap indices (older samples). A tap
-is one sample. The timing then moves earlier by the scaled centroid in the
-proportional path, and the per-sample increment falls by the scaled
-centroid in the integral path. The gains are ``cent_kp`` and ``cent_ki``
-of the active set in every lock state.
-
-A report presented in cycle ``r`` is accepted when the unit is active in
-cycle ``r``. Reports in other cycles are ignored. For an accepted report,
-with ``cent_kp`` and ``cent_ki`` taken in cycle ``r``,
+is one sample. Only the part of the centroid off the nearest whole tap is
+used,
 
 .. code-block:: text
 
-   s     = centroid * 2^15                      (27 bits, 2^-21 sample)
-   kick  = -(s >>> cent_kp)                     (28 bits)
-   KICK  = clamp(KICK_base + kick, 2^19)        (end of r)
-   CINC  = -(s >>> cent_ki)                     (end of r, 28 bits)
+   cw = centroid[5:0], sign-extended                      (-32 to 31)
+
+because the taps settle on either sample parity and a row shift moves the
+centroid by one tap. The timing then moves earlier by the scaled ``cw`` in
+the proportional path, and the per-sample increment falls by the scaled
+``cw`` in the integral path. The gains are ``cent_kp`` and ``cent_ki`` of
+the active set in every lock state.
+
+A report presented in cycle ``r`` is accepted when the unit is active in
+cycle ``r``. Reports in other cycles are ignored. For an accepted report, with ``cent_kp`` and ``cent_ki`` taken in
+cycle ``r``,
+
+.. code-block:: text
+
+   s     = cw * 2^15                                  (21 bits, 2^-21 sample)
+   kick  = -(s >>> cent_kp)                           (22 bits)
+   KICK  = clamp(KICK_base + kick, 2^19)              (end of r)
+   CINC  = -(s >>> cent_ki)                           (end of r, 22 bits)
 
 ``KICK_base`` is zero when a beat is emitted in cycle ``r`` (the old
 ``KICK`` went into that beat's advance) and ``KICK`` otherwise. At the end
@@ -448,30 +651,54 @@ integrator at the end of cycle ``r + 1`` when the unit is active in cycle
 ``r + 1``. If it is not, the increment is lost. ``KICK`` takes every
 accepted report at the end of cycle ``r`` as before.
 
-In loop terms, one report moves the timing by ``2^-cent_kp`` of the
-centroid, and the per-sample increment by ``2^-(cent_ki + 12)`` sample per
-sample for each sample of centroid.
-
-7.4 Integrator update
+7.7 Integrator update
 ---------------------
 
-At the end of every active cycle ``u``, with ``g`` = 1 when a Gardner
-update of section 7.2 is made at the end of ``u`` and ``v`` = 1 when ``CV``
-is set in cycle ``u``,
+At the end of every active cycle ``u`` with ``ctl.cma_entry`` low, with
+``g`` = 1 when a loop update of section 7.5 is made at the end of ``u`` and
+``v`` = 1 when ``CV`` is set in cycle ``u``,
 
 .. code-block:: text
 
-   INTEG = clamp(INTEG + g * inc + v * CINC, 2^27)
+   INTEG = clamp(INTEG + g * inc + v * CINC, INT_MAX)       INT_MAX = 1,310,720
 
-with both terms added before the single clamp. When ``g`` = 1 in the same
-cycle, ``DELTA`` is formed from ``INTEG`` before this update, so a
-centroid increment reaches ``DELTA`` at the first Gardner update after the
-end of cycle ``r + 1``, at the end of cycle ``r + 2`` at the earliest. A
-decision in cycle ``r + 3`` or later can use it.
+with both terms added before the single clamp. ``INT_MAX`` is 152.6 ppm,
+the specified sampling offset of 100 ppm plus a margin, so noise alone
+cannot walk the integrator far outside the offsets that can occur. When
+``g`` = 1 in the same cycle, ``DELTA`` is formed from ``INTEG`` before this
+update, so a centroid increment reaches ``DELTA`` at the first loop update
+after the end of cycle ``r + 1``.
 
-``ctl.cma_entry`` changes none of ``KICK``, ``CINC``, ``CV``, ``INTEG`` and
-``DELTA``, so a sampling offset learned before a return to CMA is kept.
-A frame sync, an overflow and a flush do not change them either.
+The register ``TRK`` (29 bits signed) holds the last integrator value in
+TRACK. At the end of every active cycle in which ``ctl.state`` is
+``LOCK_TRACK``, ``TRK`` loads the value of ``INTEG`` in that cycle.
+
+7.8 CMA entry and sample parity
+-------------------------------
+
+At the end of an active cycle with ``ctl.cma_entry`` high,
+
+.. code-block:: text
+
+   INTEG  = TRK
+   DELTA  = TRK >>> 12
+   PARITY = PAR_LAST
+
+and a loop update or a centroid increment due at the end of that cycle is
+dropped. ``KICK``, the window count, the accumulators and the sequencer
+carry on. A sampling offset learned in TRACK is therefore kept over any
+number of failed attempts, and an offset learned on noise is not.
+
+``PARITY`` drives the port ``ted_parity``. It is the symbol-centre parity
+of the last window before the CMA entry, one when odd samples carry more
+energy than even samples. ``osd_upd`` places the initial spike of the
+initialise command of that CMA entry on tap ``CENTRE + ted_parity`` of XX
+and YY, so the first outputs of CMA are taken at symbol centres whichever
+lock point the loop holds. At a DGD of ``T/2`` the sign of ``QX + QY``
+fades and both parities are equivalent.
+
+The header search and the X/Y row shift work on symbol decisions and need
+no change for the parity, and the centroid of section 7.6 accepts both.
 
 8 Superframe counter and tags
 =============================
@@ -564,19 +791,32 @@ The latencies below are fixed.
      - 3
    * - emission to output
      - 7
-   * - emission of a beat to the first emission using its correction
-     - 13
+   * - output of a window's last beat to ``ERR``
+     - 37 (``b`` to ``w + 32``)
+   * - emission of a window's last beat to the first emission using its
+       correction
+     - 46
    * - frame sync to the first emission with the new counting
      - 1
 
-Per beat, the loop is ``tau(b+1) = tau(b) + 2P * DELTA(b)`` with ``DELTA``
-driven by the detector output of beat ``b - 13`` (back-to-back beats, the
-longest delay in beats). The detector slope measured on RRC 0.2 QPSK at a
-complex RMS of 90 is about 2,640 per symbol and polarization per sample of
-delay, so ``GN`` changes by about 42,200 per sample. The script
-``dv/unit/osd_tr/tr_loop.py`` evaluates the sampled open loop. At the
-register defaults (acquisition ``tr_kp_acq`` = 4, ``tr_ki_acq`` = 9,
-tracking ``tr_kp`` = 6, ``tr_ki`` = 12) it gives the results below.
+The detector returns the mean timing error of a window in samples, so its
+slope is one and needs no measurement. The loop is second order. Per
+window of ``Tw = 16 * ted_window`` samples the proportional path moves the
+timing by ``2^-kp * Tw`` times the error and the integral path moves the
+per-sample increment by ``2^-ki`` times the error. The script
+``dv/unit/osd_tr/tr_loop.py`` evaluates the open loop
+
+.. code-block:: text
+
+   L(s) = (2^-kp + 2^-ki / (Tw s)) / s * H(s)^2 * exp(-s Td)
+   H(s) = (1 - exp(-s Tw)) / (s Tw)
+
+in samples, where one ``H`` is the window average, the other the hold of
+``DELTA`` over the next window, and ``Td`` the latency of 46 cycles with
+beats back to back (``92 P`` samples, the longest in samples). At the
+register defaults (``ted_window`` = 32, acquisition ``tr_kp_acq`` = 11,
+``tr_ki_acq`` = 16, tracking ``tr_kp`` = 12, ``tr_ki`` = 17) it gives the
+results below.
 
 .. list-table:: Loop at the default gains
    :header-rows: 1
@@ -589,44 +829,45 @@ tracking ``tr_kp`` = 6, ``tr_ki`` = 12) it gives the results below.
      - Gain margin
    * - 8
      - acquisition
-     - 1.13
-     - 4.1e-4
-     - 63 degrees
-     - 15 dB
+     - 1.41
+     - 1.6e-4
+     - 48 degrees
+     - 8.2 dB
    * - 8
      - tracking
-     - 0.80
-     - 1.1e-4
+     - 1.00
+     - 8.0e-5
+     - 58 degrees
+     - 14 dB
+   * - 4
+     - acquisition
+     - 1.41
+     - 1.6e-4
+     - 58 degrees
+     - 12 dB
+   * - 4
+     - tracking
+     - 1.00
+     - 8.0e-5
+     - 64 degrees
+     - 18 dB
+   * - 2
+     - acquisition
+     - 1.41
+     - 1.6e-4
+     - 63 degrees
+     - 14 dB
+   * - 2
+     - tracking
+     - 1.00
+     - 8.0e-5
      - 66 degrees
-     - 27 dB
-   * - 4
-     - acquisition
-     - 0.80
-     - 4.3e-4
-     - 62 degrees
-     - 21 dB
-   * - 4
-     - tracking
-     - 0.57
-     - 1.2e-4
-     - 55 degrees
-     - 33 dB
-   * - 2
-     - acquisition
-     - 0.57
-     - 4.8e-4
-     - 52 degrees
-     - 27 dB
-   * - 2
-     - tracking
-     - 0.40
-     - 1.5e-4
-     - 42 degrees
-     - 39 dB
+     - 20 dB
 
-A sampling-clock offset of 100 ppm needs ``DELTA`` of about 210, far
-inside the clamp of ``2^15`` (1.6 percent), which the integrator holds as
-``INTEG`` of about 860,000.
+The window average and the hold cost about ``Tw`` of delay together, so a
+longer window or larger gains lower the margins at ``P = 8`` first. A
+sampling-clock offset of 100 ppm needs ``DELTA`` of about 210, which the
+integrator holds as ``INTEG`` of about 860,000, inside ``INT_MAX``.
 
 The centroid loop is evaluated per report by ``tr_loop.py --centroid 4,9``.
 A report moves the timing by ``2^-cent_kp`` of the centroid and the
@@ -689,9 +930,17 @@ degrees with that lag, at half the learning speed.
 
 ``rst_n`` and ``ctl.clear`` set ``A``, ``epoch``, ``nco_word``, ``F``,
 ``PHI``, ``wr``, ``rd``, ``fill``, ``MU``, ``DELTA``, ``INTEG``, ``KICK``,
-``CINC``, ``CV``, ``CNT``, ``framed``, ``WD``, ``wd_expired``,
-``buf_error``, the previous detector samples and every valid bit to zero. A clear also wins over
-``tr_ctl.nco_wr``, a centroid report and a frame sync in the same cycle.
+``CINC``, ``CV``, ``TRK``, ``CNT``, ``framed``, ``WD``, ``wd_expired``,
+``buf_error``, the previous detector samples, ``WC``, the window
+accumulators, ``SEQ``, ``PAR_LAST``, ``PARITY`` and every valid bit to
+zero. A clear also wins over ``tr_ctl.nco_wr``, a centroid report, a CMA
+entry and a frame sync in the same cycle.
+
+In a cycle in which the unit is not active, ``WC``, the window
+accumulators and ``SEQ`` load zero as well, so a window or a determinant in
+progress is abandoned and makes no loop update. The window registers, the
+aligned values, ``RE``, ``IM``, ``EE`` and the CORDIC registers carry no
+state between windows and are not reset.
 The sample storage is not reset. The first beat accepted after a clear or
 reset starts a new stream at position zero.
 
@@ -705,10 +954,15 @@ The unit checks the following properties with concurrent assertions.
   ``2P - 1``, ``2P`` or ``2P + 1``.
 * An overflow is always flushed and flagged with ``buf_error``.
 * The write position is a multiple of ``2P``.
-* ``DELTA``, ``INTEG`` and ``KICK`` stay within their clamps.
-* ``INTEG`` changes only at the end of an active cycle with a Gardner
-  update or a pending centroid increment, and ``DELTA`` only with a
-  Gardner update or a clear.
+* ``DELTA``, ``INTEG``, ``TRK`` and ``KICK`` stay within their clamps.
+* ``INTEG`` changes only at the end of an active cycle with a loop update,
+  a pending centroid increment or a CMA entry, and ``DELTA`` only with a
+  loop update, a CMA entry or a clear.
+* ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
+  stays below 17.
+* A window is taken only with ``SEQ`` at zero, and a loop update follows
+  every taken window by 32 cycles unless the unit was inactive in between.
+* The aligned values and ``X0``, ``Y0`` lie within 16 bits signed.
 * A pending centroid increment follows an accepted report by one cycle.
 * Consecutive output beats have ``beat_idx`` increasing by one modulo
   ``N``, unless a frame sync, a clear, a reset or an idle cycle came between

@@ -78,6 +78,11 @@ driven from a register.
      - in
      - ``osd_cmd_t``
      - one-cycle command requests
+   * - ``ted_parity[c]``
+     - in
+     - 1
+     - symbol-centre parity from the lane's ``osd_tr``, places the
+       initial spike
    * - ``win[c]``
      - in
      - ``win_t``
@@ -496,7 +501,8 @@ the result of the previous one, and the result is visible in ``T + 1``.
    * - Command
      - Result
    * - ``init``
-     - every tap zero, then ``h_0[C] = h_3[C] = 4.0`` (``0x400000 + j0``)
+     - every tap zero, then ``h_0[C + s] = h_3[C + s] = 4.0`` (``0x400000
+       + j0``), with ``s`` the lane's ``ted_parity[c]`` in cycle ``T``
    * - ``orth``
      - ``h_2[k] = -conj(h_1[2C-k])`` and ``h_3[k] = conj(h_0[2C-k])`` where
        ``2C - k`` lies in ``0..N-1``, and ``h_2[k] = h_3[k] = 0`` elsewhere
@@ -517,7 +523,9 @@ these sizes, and the header search would then see the two headers one
 symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
 ``2^23 - 1``.
 
-The spike value 4.0 matches the channel level of the interface
+The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
+centres, so that CMA starts from outputs taken at symbol centres. The
+spike value 4.0 matches the channel level of the interface
 specification (complex RMS about 90) to the CMA radius (about 465 for 16QAM
 and 543 for QPSK), so CMA starts close to its radius.
 
