@@ -10,6 +10,10 @@ rtl/osd_rst_sync.sv
 rtl/osd_tr_nco.sv
 rtl/osd_tr_buf.sv
 rtl/osd_tr_interp.sv
+rtl/osd_tr_tree.sv
+rtl/osd_tr_ted.sv
+rtl/osd_tr_det.sv
+rtl/osd_tr_cordic.sv
 rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
 rtl/osd_mimo_slice.sv

@@ -50,6 +50,7 @@ module osd_lane
   output osd_lane_evt_t           evt,
   output logic                    framed,
   output logic [NCO_W-1:0]        nco_word,
+  output logic                    ted_parity,
   output logic [CNT_W-1:0]        slip_count
 );
 
@@ -81,7 +82,8 @@ module osd_lane
     .buf_error  (buf_error),
     .wd_expired (wd_expired),
     .framed     (framed),
-    .nco_word   (nco_word)
+    .nco_word   (nco_word),
+    .ted_parity (ted_parity)
   );
 
   assign evt.buf_error  = buf_error;

@@ -177,6 +177,8 @@ package osd_pkg;
     logic [11:0] dd_updates;       // DD updates before TRACK
     logic [3:0]  slip_pilots;      // agreeing pilots for a slip correction
     logic [HDR_COUNT_W-1:0] sync_thresh;  // header symbols to match, of 64
+    logic [5:0]  ted_window;       // timing detector window, units of 8 symbols
+    logic [4:0]  ted_det_shift;    // window dropped below 2^-k of the energy squared
   } osd_ctx_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -46,7 +46,7 @@ module osd_regs
   // ---------------------------------------------------------------------------
   localparam int unsigned NSC = CFG.nsc;
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned SH_N = 12;
+  localparam int unsigned SH_N = 13;
   localparam int unsigned GLB_N = 14;
   localparam int unsigned INT_N = 6;
 
@@ -56,10 +56,10 @@ module osd_regs
   localparam logic [4:0] STEP_CMA_RESET = 5'd6;
   localparam logic [4:0] STEP_RDE_RESET = 5'd6;
   localparam logic [4:0] STEP_DD_RESET = 5'd7;
-  localparam logic [4:0] TR_KP_RESET = 5'd6;
-  localparam logic [4:0] TR_KI_RESET = 5'd12;
-  localparam logic [4:0] TR_KP_ACQ_RESET = 5'd4;
-  localparam logic [4:0] TR_KI_ACQ_RESET = 5'd9;
+  localparam logic [4:0] TR_KP_RESET = 5'd12;
+  localparam logic [4:0] TR_KI_RESET = 5'd17;
+  localparam logic [4:0] TR_KP_ACQ_RESET = 5'd11;
+  localparam logic [4:0] TR_KI_ACQ_RESET = 5'd16;
   localparam logic [4:0] CENT_KP_RESET = 5'd4;
   localparam logic [4:0] CENT_KI_RESET = 5'd9;
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
@@ -78,6 +78,8 @@ module osd_regs
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
   localparam logic [11:0] DD_UPDATES_RESET = 12'd200;
   localparam logic [6:0] SYNC_THRESH_RESET = 7'd48;
+  localparam logic [5:0] TED_WINDOW_RESET = 6'd32;
+  localparam logic [4:0] TED_DET_SHIFT_RESET = 5'd12;
 
   // Global controls
   localparam logic [4:0] CAP_RESET = 5'd8;
@@ -105,6 +107,7 @@ module osd_regs
   localparam int unsigned CTX_CMA_UPDATES = 9;
   localparam int unsigned CTX_SYNC_UPDATES = 10;
   localparam int unsigned CTX_SYNC_THRESH = 11;
+  localparam int unsigned CTX_TED = 12;
   localparam int unsigned CTX_STATE = 16;
   localparam int unsigned CTX_NCO_WORD = 17;
   localparam int unsigned CTX_FOE_WORD = 18;
@@ -132,6 +135,7 @@ module osd_regs
   localparam int unsigned GLB_IRQ_STATUS = 16;
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_MASK = '{
+      CTX_TED: 32'h0000_1F3F,
       CTX_SYNC_THRESH: 32'h0000_007F,
       CTX_SYNC_UPDATES: 32'h0FFF_0FFF,
       CTX_CMA_UPDATES: 32'h0000_0FFF,
@@ -147,6 +151,7 @@ module osd_regs
   };
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_RESET = '{
+      CTX_TED: {19'h0, TED_DET_SHIFT_RESET, 2'h0, TED_WINDOW_RESET},
       CTX_SYNC_THRESH: {25'h0, SYNC_THRESH_RESET},
       CTX_SYNC_UPDATES: {4'h0, DD_UPDATES_RESET, 4'h0, RDE_UPDATES_RESET},
       CTX_CMA_UPDATES: {20'h0, CMA_UPDATES_RESET},
@@ -296,7 +301,7 @@ module osd_regs
         case (int'(word))
           CTX_APPLY: rd_data = {31'h0, apply_q[c]};
           CTX_CTRL, CTX_STEPS, CTX_TR_GAINS, CTX_LOOP_GAINS, CTX_CPR, CTX_LLR, CTX_SNR_THRESH,
-          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH: begin
+          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH, CTX_TED: begin
             rd_data = ctx_shadow[c][word[3:0]];
             refused = apply_q[c];
           end
@@ -459,6 +464,8 @@ module osd_regs
       ctx_cfg[c].rde_updates = ctx_active[c][CTX_SYNC_UPDATES][11:0];
       ctx_cfg[c].dd_updates  = ctx_active[c][CTX_SYNC_UPDATES][27:16];
       ctx_cfg[c].sync_thresh = ctx_active[c][CTX_SYNC_THRESH][6:0];
+      ctx_cfg[c].ted_window    = ctx_active[c][CTX_TED][5:0];
+      ctx_cfg[c].ted_det_shift = ctx_active[c][CTX_TED][12:8];
 
       // LLR scales per modulation
       begin

@@ -40,7 +40,8 @@ module osd_tr
     output logic             buf_error,
     output logic             wd_expired,
     output logic             framed,
-    output logic [NCO_W-1:0] nco_word
+    output logic [NCO_W-1:0] nco_word,
+    output logic             ted_parity
 );
 
   localparam int unsigned NS = 2 * CFG.p;
@@ -49,6 +50,7 @@ module osd_tr
   localparam int unsigned MU_W = 21;
   localparam int unsigned DELTA_W = 17;
   localparam int unsigned WD_W = 16;
+  localparam int unsigned CENT_FRAC_W = 6;
 
   // ---------------------------------------------------------------------------
   // Internal beats
@@ -85,6 +87,13 @@ module osd_tr
   // ---------------------------------------------------------------------------
   // NCO and derotator
   // ---------------------------------------------------------------------------
+  // Only the part of the centroid off the nearest whole tap is used, because
+  // the taps may settle on either sample parity and a row shift moves the
+  // centroid by one tap.
+  logic signed [CENT_W-1:0] centroid;
+
+  assign centroid = CENT_W'($signed(tr_ctl.centroid[CENT_FRAC_W-1:0]));
+
   rot_beat_t rot_beat;
 
   osd_tr_nco #(
@@ -124,7 +133,7 @@ module osd_tr
       .cma_entry    (ctl.cma_entry),
       .cent_kp      (ctx_cfg.cent_kp),
       .cent_valid   (tr_ctl.cent_valid),
-      .centroid     (tr_ctl.centroid),
+      .centroid     (centroid),
       .sync_valid   (sync.valid),
       .sync_beat_idx(sync.beat_idx),
       .sync_offset  (sync.offset),
@@ -165,20 +174,24 @@ module osd_tr
       .tr_beat_t(tr_beat_t),
       .DELTA_W  (DELTA_W)
   ) u_loop (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .active    (active),
-      .clear     (ctl.clear),
-      .track     (track),
-      .kp        (ctx_cfg.tr_kp),
-      .ki        (ctx_cfg.tr_ki),
-      .kp_acq    (ctx_cfg.tr_kp_acq),
-      .ki_acq    (ctx_cfg.tr_ki_acq),
-      .cent_ki   (ctx_cfg.cent_ki),
-      .cent_valid(tr_ctl.cent_valid),
-      .centroid  (tr_ctl.centroid),
-      .tr_beat   (tr_beat),
-      .delta     (delta)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active       (active),
+      .clear        (ctl.clear),
+      .track        (track),
+      .cma_entry    (ctl.cma_entry),
+      .kp           (ctx_cfg.tr_kp),
+      .ki           (ctx_cfg.tr_ki),
+      .kp_acq       (ctx_cfg.tr_kp_acq),
+      .ki_acq       (ctx_cfg.tr_ki_acq),
+      .ted_window   (ctx_cfg.ted_window),
+      .ted_det_shift(ctx_cfg.ted_det_shift),
+      .cent_ki      (ctx_cfg.cent_ki),
+      .cent_valid   (tr_ctl.cent_valid),
+      .centroid     (centroid),
+      .tr_beat      (tr_beat),
+      .delta        (delta),
+      .parity       (ted_parity)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_tr_loop.sv : Gardner detector and proportional-integral timing loop
+// osd_tr_loop.sv : clock-tone detector and proportional-integral timing loop
 // =============================================================================
 
 module osd_tr_loop
@@ -16,194 +16,142 @@ module osd_tr_loop
     input logic       active,
     input logic       clear,
     input logic       track,
+    input logic       cma_entry,
     input logic [4:0] kp,
     input logic [4:0] ki,
     input logic [4:0] kp_acq,
     input logic [4:0] ki_acq,
+    input logic [5:0] ted_window,
+    input logic [4:0] ted_det_shift,
 
     // Centroid report
     input logic        [       4:0] cent_ki,
     input logic                     cent_valid,
     input logic signed [CENT_W-1:0] centroid,
 
-    // Output beats, the tag is not used
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Output beats
     input tr_beat_t tr_beat,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Per-sample increment
-    output logic signed [DELTA_W-1:0] delta
+    // Per-sample increment and symbol-centre parity
+    output logic signed [DELTA_W-1:0] delta,
+    output logic                      parity
 );
 
-  localparam int unsigned NS = 2 * CFG.p;
-  localparam int unsigned LOG_P = $clog2(CFG.p);
-  localparam int unsigned TERMS = 4 * CFG.p;
-  localparam int unsigned SUM1 = CFG.p;
-  localparam int unsigned SUM2 = (SUM1 + 3) / 4;
-  localparam int unsigned DIFF_W = SMP_W + 1;
-  localparam int unsigned PROD_W = DIFF_W + SMP_W;
-  localparam int unsigned DET_W = 25;
-  localparam int unsigned INC_SHIFT = 9;
-  localparam int unsigned INC_W = DET_W + INC_SHIFT;
+  localparam int unsigned ACC_W = 32;
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned ERR_W = 12;
+  localparam int unsigned PROP_SHIFT = 9;
+  localparam int unsigned INC_SHIFT = 21;
+  localparam int unsigned PROP_W = ERR_W + PROP_SHIFT;
+  localparam int unsigned INC_W = ERR_W + INC_SHIFT;
   localparam int unsigned INT_W = 29;
   localparam int unsigned INT_FRAC = 12;
   localparam int unsigned CENT_SH = 15;
   localparam int unsigned CINC_W = CENT_W + CENT_SH + 1;
   localparam int signed DELTA_MAX = 1 << 15;
-  localparam int signed INT_MAX = 1 << 27;
+  // Specified sampling offset of 100 ppm plus a margin, 152.6 ppm
+  localparam int signed INT_MAX = 1_310_720;
 
-  typedef logic signed [SMP_W-1:0] smp_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [DET_W-1:0] det_t;
+  typedef logic signed [PROP_W-1:0] prop_t;
   typedef logic signed [INC_W-1:0] inc_t;
   typedef logic signed [INT_W-1:0] integ_t;
   typedef logic signed [CINC_W-1:0] cinc_t;
   typedef logic signed [INC_W+1:0] wide_t;
 
   // ---------------------------------------------------------------------------
-  // Previous centre and midpoint, per polarization
+  // Detector sums and window
   // ---------------------------------------------------------------------------
-  osd_smp_t prev_centre_q[2];
-  osd_smp_t prev_mid_q   [2];
+  logic                         det_idle;
+  logic                         take;
+  logic signed [8:0][ACC_W-1:0] window;
+  logic                         par_last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int pol = 0; pol < 2; pol++) begin
-        prev_centre_q[pol] <= '0;
-        prev_mid_q[pol]    <= '0;
-      end
-    end else if (clear) begin
-      for (int pol = 0; pol < 2; pol++) begin
-        prev_centre_q[pol] <= '0;
-        prev_mid_q[pol]    <= '0;
-      end
-    end else if (tr_beat.valid) begin
-      prev_centre_q[0] <= tr_beat.x[NS-2];
-      prev_mid_q[0]    <= tr_beat.x[NS-1];
-      prev_centre_q[1] <= tr_beat.y[NS-2];
-      prev_mid_q[1]    <= tr_beat.y[NS-1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Detector products
-  // ---------------------------------------------------------------------------
-  // Terms are ordered [pol][symbol][I, Q]
-  logic valid_p_q;
-  prod_t prod_q[TERMS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_p_q <= 1'b0;
-    end else begin
-      valid_p_q <= tr_beat.valid && active;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tr_beat.valid) begin
-      for (int pol = 0; pol < 2; pol++) begin
-        for (int n = 0; n < CFG.p; n++) begin
-          osd_smp_t centre;
-          osd_smp_t earlier;
-          osd_smp_t mid;
-          diff_t    diff_re;
-          diff_t    diff_im;
-          centre = (pol == 0) ? tr_beat.x[2*n] : tr_beat.y[2*n];
-          if (n == 0) begin
-            earlier = prev_centre_q[pol];
-            mid    = prev_mid_q[pol];
-          end else begin
-            earlier = (pol == 0) ? tr_beat.x[2*n-2] : tr_beat.y[2*n-2];
-            mid    = (pol == 0) ? tr_beat.x[2*n-1] : tr_beat.y[2*n-1];
-          end
-          diff_re = diff_t'(earlier.re) - diff_t'(centre.re);
-          diff_im = diff_t'(earlier.im) - diff_t'(centre.im);
-          prod_q[(pol*CFG.p+n)*2]   <= prod_t'(diff_re) * prod_t'(mid.re);
-          prod_q[(pol*CFG.p+n)*2+1] <= prod_t'(diff_im) * prod_t'(mid.im);
-        end
-      end
-    end
-  end
+  osd_tr_ted #(
+      .CFG      (CFG),
+      .tr_beat_t(tr_beat_t),
+      .ACC_W    (ACC_W)
+  ) u_ted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (active),
+      .clear     (clear),
+      .ted_window(ted_window),
+      .tr_beat   (tr_beat),
+      .det_idle  (det_idle),
+      .take      (take),
+      .window    (window),
+      .par_last  (par_last)
+  );
 
   // ---------------------------------------------------------------------------
-  // Adder tree, two levels per stage
+  // Determinant and angle
   // ---------------------------------------------------------------------------
-  logic valid_s1_q;
-  logic valid_s2_q;
-  logic valid_s3_q;
-  det_t sum1_q[SUM1];
-  det_t sum2_q[SUM2];
-  det_t detector_q;
+  logic                     vec_valid;
+  logic                     vec_used;
+  logic signed [MANT_W-1:0] vec_re;
+  logic signed [MANT_W-1:0] vec_im;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1_q <= 1'b0;
-      valid_s2_q <= 1'b0;
-      valid_s3_q <= 1'b0;
-    end else begin
-      valid_s1_q <= valid_p_q && active;
-      valid_s2_q <= valid_s1_q && active;
-      valid_s3_q <= valid_s2_q && active;
-    end
-  end
+  osd_tr_det #(
+      .ACC_W(ACC_W)
+  ) u_det (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active       (active),
+      .clear        (clear),
+      .ted_det_shift(ted_det_shift),
+      .take         (take),
+      .window       (window),
+      .idle         (det_idle),
+      .vec_valid    (vec_valid),
+      .vec_used     (vec_used),
+      .vec_re       (vec_re),
+      .vec_im       (vec_im)
+  );
 
-  always_ff @(posedge clk) begin
-    if (valid_p_q) begin
-      for (int g = 0; g < SUM1; g++) begin
-        sum1_q[g] <= det_t'(prod_q[4*g]) + det_t'(prod_q[4*g+1]) +
-                     det_t'(prod_q[4*g+2]) + det_t'(prod_q[4*g+3]);
-      end
-    end
-    if (valid_s1_q) begin
-      for (int g = 0; g < SUM2; g++) begin
-        det_t partial;
-        partial = '0;
-        for (int k = 4 * g; k < 4 * g + 4; k++) begin
-          if (k < SUM1) begin
-            partial = partial + sum1_q[k];
-          end
-        end
-        sum2_q[g] <= partial;
-      end
-    end
-    if (valid_s2_q) begin
-      det_t total;
-      total = '0;
-      for (int g = 0; g < SUM2; g++) begin
-        total = total + sum2_q[g];
-      end
-      detector_q <= total;
-    end
-  end
+  logic                    err_valid;
+  logic                    err_used;
+  logic signed [ERR_W-1:0] err;
+
+  osd_tr_cordic #(
+      .IN_W (MANT_W),
+      .ERR_W(ERR_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .active   (active && !clear),
+      .in_valid (vec_valid),
+      .in_used  (vec_used),
+      .in_re    (vec_re),
+      .in_im    (vec_im),
+      .err_valid(err_valid),
+      .err_used (err_used),
+      .err      (err)
+  );
 
   // ---------------------------------------------------------------------------
   // Gain shifts
   // ---------------------------------------------------------------------------
   logic       valid_g_q;
-  det_t       prop_q;
+  prop_t      prop_q;
   inc_t       inc_q;
-  det_t       normalized;
   logic [4:0] gain_p;
   logic [4:0] gain_i;
 
-  assign normalized = detector_q <<< (3 - LOG_P);
-  assign gain_p     = track ? kp : kp_acq;
-  assign gain_i     = track ? ki : ki_acq;
+  assign gain_p = track ? kp : kp_acq;
+  assign gain_i = track ? ki : ki_acq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_g_q <= 1'b0;
     end else begin
-      valid_g_q <= valid_s3_q && active;
+      valid_g_q <= err_valid && active && !clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s3_q) begin
-      prop_q <= normalized >>> gain_p;
-      inc_q  <= (inc_t'(normalized) <<< INC_SHIFT) >>> gain_i;
+    if (err_valid) begin
+      prop_q <= err_used ? (prop_t'(err) <<< PROP_SHIFT) >>> gain_p : '0;
+      inc_q  <= err_used ? (inc_t'(err) <<< INC_SHIFT) >>> gain_i : '0;
     end
   end
 
@@ -236,16 +184,20 @@ module osd_tr_loop
   // Loop registers
   // ---------------------------------------------------------------------------
   integ_t integ_q;
+  integ_t trk_q;
   logic signed [DELTA_W-1:0] delta_q;
-  logic gardner;
+  logic parity_q;
+  logic update;
   logic integrate;
-  wide_t gardner_term;
+  logic restart;
+  wide_t loop_term;
   wide_t cent_term;
 
-  assign gardner      = valid_g_q && active;
-  assign integrate    = (valid_g_q || cent_pend_q) && active;
-  assign gardner_term = valid_g_q ? wide_t'(inc_q) : '0;
-  assign cent_term    = cent_pend_q ? wide_t'(cent_inc_q) : '0;
+  assign update    = valid_g_q && active;
+  assign integrate = (valid_g_q || cent_pend_q) && active;
+  assign restart   = cma_entry && active;
+  assign loop_term = valid_g_q ? wide_t'(inc_q) : '0;
+  assign cent_term = cent_pend_q ? wide_t'(cent_inc_q) : '0;
 
   function automatic wide_t clamp(input wide_t value, input int signed limit);
     if (value > wide_t'(limit)) begin
@@ -260,29 +212,43 @@ module osd_tr_loop
   /* verilator lint_off UNUSEDSIGNAL */
   wide_t next_delta;
   wide_t next_integ;
+  wide_t restart_delta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign next_delta = clamp(wide_t'(prop_q) + (wide_t'(integ_q) >>> INT_FRAC), DELTA_MAX);
-  assign next_integ = clamp(wide_t'(integ_q) + gardner_term + cent_term, INT_MAX);
+  assign next_delta    = clamp(wide_t'(prop_q) + (wide_t'(integ_q) >>> INT_FRAC), DELTA_MAX);
+  assign next_integ    = clamp(wide_t'(integ_q) + loop_term + cent_term, INT_MAX);
+  assign restart_delta = wide_t'(trk_q) >>> INT_FRAC;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      integ_q <= '0;
-      delta_q <= '0;
+      integ_q  <= '0;
+      delta_q  <= '0;
+      trk_q    <= '0;
+      parity_q <= 1'b0;
     end else if (clear) begin
-      integ_q <= '0;
-      delta_q <= '0;
+      integ_q  <= '0;
+      delta_q  <= '0;
+      trk_q    <= '0;
+      parity_q <= 1'b0;
+    end else if (restart) begin
+      integ_q  <= trk_q;
+      delta_q  <= DELTA_W'(restart_delta);
+      parity_q <= par_last;
     end else begin
-      if (gardner) begin
+      if (update) begin
         delta_q <= DELTA_W'(next_delta);
       end
       if (integrate) begin
         integ_q <= INT_W'(next_integ);
       end
+      if (track && active) begin
+        trk_q <= integ_q;
+      end
     end
   end
 
-  assign delta = delta_q;
+  assign delta  = delta_q;
+  assign parity = parity_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -302,11 +268,27 @@ module osd_tr_loop
   a_integ_range :
   assert property (p_integ_range);
 
+  property p_trk_range;
+    @(posedge clk) disable iff (!rst_n)
+    (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
+  endproperty
+  a_trk_range :
+  assert property (p_trk_range);
+
+  // The pipeline depth is checked directly
+  /* verilator lint_off TICKCOUNT */
+  property p_update_after_take;
+    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(take, 34);
+  endproperty
+  a_update_after_take :
+  assert property (p_update_after_take);
+  /* verilator lint_on TICKCOUNT */
+
   property p_delta_moves_after_beat;
     @(posedge clk) disable iff (!rst_n) (delta_q != $past(
         delta_q
     )) |-> $past(
-        clear || gardner
+        clear || update || restart
     );
   endproperty
   a_delta_moves_after_beat :
@@ -316,7 +298,7 @@ module osd_tr_loop
     @(posedge clk) disable iff (!rst_n) (integ_q != $past(
         integ_q
     )) |-> $past(
-        clear || integrate
+        clear || integrate || restart
     );
   endproperty
   a_integ_moves_on_update :

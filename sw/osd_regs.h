@@ -49,6 +49,7 @@
 #define OSD_CTX_CMA_UPDATES_OFFSET        0x24u
 #define OSD_CTX_SYNC_UPDATES_OFFSET       0x28u
 #define OSD_CTX_SYNC_THRESH_OFFSET        0x2Cu
+#define OSD_CTX_TED_OFFSET                0x30u
 #define OSD_CTX_STATE_OFFSET              0x40u
 #define OSD_CTX_NCO_WORD_OFFSET           0x44u
 #define OSD_CTX_FOE_WORD_OFFSET           0x48u
@@ -172,6 +173,11 @@
 #define OSD_CTX_SYNC_THRESH_VALUE_SHIFT   0u
 #define OSD_CTX_SYNC_THRESH_VALUE_MASK    0x0000007Fu
 
+#define OSD_CTX_TED_WINDOW_SHIFT          0u
+#define OSD_CTX_TED_WINDOW_MASK           0x0000003Fu
+#define OSD_CTX_TED_DET_SHIFT_SHIFT       8u
+#define OSD_CTX_TED_DET_SHIFT_MASK        0x00001F00u
+
 #define OSD_CTX_STATE_STATE_SHIFT         0u
 #define OSD_CTX_STATE_STATE_MASK          0x00000007u
 #define OSD_CTX_STATE_FRAMED_SHIFT        4u
@@ -233,7 +239,7 @@
 #define OSD_CTX_CTRL_RESET                0x00000000u
 #define OSD_CTX_APPLY_RESET               0x00000000u
 #define OSD_CTX_STEPS_RESET               0x00070606u
-#define OSD_CTX_TR_GAINS_RESET            0x09040C06u
+#define OSD_CTX_TR_GAINS_RESET            0x100B110Cu
 #define OSD_CTX_LOOP_GAINS_RESET          0x090A0804u
 #define OSD_CTX_CPR_RESET                 0x00040320u
 #define OSD_CTX_LLR_RESET                 0x00806020u
@@ -242,6 +248,7 @@
 #define OSD_CTX_CMA_UPDATES_RESET         0x00000320u
 #define OSD_CTX_SYNC_UPDATES_RESET        0x00C800C8u
 #define OSD_CTX_SYNC_THRESH_RESET         0x00000030u
+#define OSD_CTX_TED_RESET                 0x00000C20u
 #define OSD_CTX_INT_STATUS_RESET          0x00000000u
 #define OSD_CTX_INT_ENABLE_RESET          0x00000000u
 
