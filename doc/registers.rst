@@ -321,7 +321,7 @@ of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
 symbols match. The timing detector of ``osd_tr`` takes
 ``8 * ted_window`` symbols per window (0 acts as 1) and drops a window whose
 determinant is below ``2^-ted_det_shift`` of the squared window energy.
-``ted_window`` should be at least ``2 * p``, because a window that closes
+``ted_window`` should be at least ``3 * p``, because a window that closes
 while the previous determinant is still being formed is discarded.
 
 10.2.4 Shadow copy

@@ -34,11 +34,11 @@ visible.
         -> Horner 2 (11) -> tr_beat (12)
    tr_beat (12) -> detector products (13) -> sums (14, 15, 16)
         -> window registers (w = 17, last beat of a window)
-   w -> alignment (w + 1, w + 2, w + 3) -> operands (w + 4 to w + 14)
-        -> products (w + 5 to w + 15) -> determinant (w + 16)
-        -> magnitude, S2 (w + 17) -> USED, X0, Y0 (w + 18)
-        -> CORDIC (w + 19 to w + 31) -> ERR (w + 32) -> gain shifts (w + 33)
-        -> loop registers (w + 34)
+   w -> alignment (w + 1, w + 2, w + 3) -> operands (w + 4 to w + 16)
+        -> products (w + 5 to w + 17) -> determinant, trace (w + 18)
+        -> magnitude, S2 (w + 19) -> USED, TM, X0, Y0 (w + 20)
+        -> CORDIC (w + 21 to w + 33) -> ERR (w + 34) -> gain shifts (w + 35)
+        -> loop registers (w + 36)
 
 The centroid path is shown below, counted from the cycle ``r`` in which a
 report is presented.
@@ -447,8 +447,8 @@ active in every cycle from ``b`` to ``b + 4``.
 A window that closes while the sequencer of section 7.3 is idle
 (``SEQ = 0`` in cycle ``b + 4``) is taken. Its window values are loaded
 into the window registers at the end of cycle ``b + 4`` and ``SEQ`` loads
-16. A window that closes while ``SEQ`` is not zero is discarded, and only
-its ``PAR_LAST`` is kept. With ``ted_window >= 2P`` no window is
+18. A window that closes while ``SEQ`` is not zero is discarded, and only
+its ``PAR_LAST`` is kept. With ``ted_window >= 3P`` no window is
 discarded. ``ted_window`` is taken in cycle ``b + 4``.
 
 The sums and the accumulators are wide enough for every window of 63 units
@@ -459,8 +459,8 @@ at full-scale input, so no sum wraps.
 
 ``w = b + 5`` is the first cycle in which the window registers of a taken
 window are visible. ``SEQ`` decrements by one at the end of every active
-cycle in which it is not zero, so it reads 16 in cycle ``w`` and zero
-from cycle ``w + 16``. The steps below are tied to the cycles of the
+cycle in which it is not zero, so it reads 18 in cycle ``w`` and zero
+from cycle ``w + 18``. The steps below are tied to the cycles of the
 window.
 
 The nine values ``V[k]`` (33 bits signed) are the window registers with
@@ -482,10 +482,13 @@ Each line is registered at the end of its cycle. ``A[k]`` lies in
 above.
 
 The determinant uses one 16 by 16 signed multiplier. In cycle ``w + 3 +
-k`` (``k = 0`` to 10) the operand pair ``k`` of the table below is
+k`` (``k = 0`` to 12) the operand pair ``k`` of the table below is
 registered. The product (32 bits signed) is registered in the next cycle,
-and it is added into ``RE``, ``IM`` or ``EE`` at the end of cycle ``w +
-5 + k``. ``RE`` and ``IM`` are 34 bits signed and ``EE`` is 32 bits.
+and it is added into ``RE``, ``IM``, ``EE`` or ``TT`` at the end of cycle
+``w + 5 + k``. ``RE`` and ``IM`` are 34 bits signed, ``EE`` is 32 bits and
+``TT`` 33 bits. The trace operands are ``u = (a1 + a2) >>> 1`` and ``v =
+(b1 + b2) >>> 1``, both 16 bits signed, so that ``u - j v`` is ``tr C`` at
+the scale ``2^-S``.
 
 .. list-table:: Multiplier schedule
    :header-rows: 1
@@ -526,9 +529,16 @@ and it is added into ``RE``, ``IM`` or ``EE`` at the end of cycle ``w +
    * - 10
      - ``e * e``
      - ``EE = product``
+   * - 11
+     - ``u * u``
+     - ``TT = product``
+   * - 12
+     - ``v * v``
+     - ``TT = TT + product``
 
-``RE + j IM`` is then ``det C2`` at the scale ``2^-2S`` and ``EE`` is
-``(2 E)^2`` at the same scale. All three are final in cycle ``w + 16``.
+``RE + j IM`` is then ``det C2`` at the scale ``2^-2S``, ``EE`` is
+``(2 E)^2`` and ``TT`` is ``|tr C|^2`` at the same scale. All four are
+final in cycle ``w + 18``.
 
 7.4 Threshold and angle
 -----------------------
@@ -538,22 +548,33 @@ energy. With ``|v|`` the exact magnitude of a signed value,
 
 .. code-block:: text
 
-   cycle w + 16  M     = max(|RE|, |IM|)                           (34 bits)
+   cycle w + 18  M     = max(|RE|, |IM|)                           (34 bits)
                  OR2   = (RE xor (RE >>> 33)) or (IM xor (IM >>> 33))
                  L2    = index of the highest one of OR2, plus one (0 if OR2 = 0)
                  S2    = max(L2 - 15, 0)
-   cycle w + 17  USED  = M > (EE >> ted_det_shift)
-                 X0    = RE >>> S2,  Y0 = IM >>> S2                (16 bits signed)
+   cycle w + 19  USED  = M > (EE >> ted_det_shift)
+                 TM    = (ctl.state is LOCK_CMA or LOCK_FOE) and (2 TT >= M)
+                 X0    = TM ? (PARITY ? sat_16(-u) : u) : RE >>> S2   (16 bits signed)
+                 Y0    = TM ? (PARITY ? v : sat_16(-v)) : IM >>> S2
 
-are registered at the end of their cycles, with ``ted_det_shift`` taken in
-cycle ``w + 17``. ``M`` is at most ``sqrt(2)`` times ``|det|``, and the
-test compares ``|det C|`` with ``(sum |r|^2)^2 / 2^ted_det_shift`` within
-that factor.
+are registered at the end of their cycles, with ``ted_det_shift``,
+``ctl.state`` and ``PARITY`` taken in cycle ``w + 19``. ``M`` is at most
+``sqrt(2)`` times ``|det|``, and the test compares ``|det C|`` with ``(sum
+|r|^2)^2 / 2^ted_det_shift`` within that factor.
+
+``TM`` selects the trace of ``C``, turned by half a turn on odd parity,
+instead of the determinant. The determinant cannot tell the two sample
+parities apart, so before SYNC a window whose trace is strong (DGD below
+about ``T/4``, where ``|tr C|^2 >= 2 |det C|``) holds the loop on the
+parity of the initial spike (section 7.8), which the first CMA entry after
+a reset places without a measurement. The trace fades towards a DGD of
+``T/2`` and the determinant takes over. From SYNC on only the determinant
+is used, so a lock is never moved to the other parity in TRACK.
 
 The argument of ``X0 + j Y0`` comes from a CORDIC in vectoring mode with
 one stage per step. ``X`` and ``Y`` are 20 bits signed and ``Z``, the angle
 in units of ``2^-16`` turn, is 18 bits signed. The first stage (cycle
-``w + 18``) turns the vector into the right half plane.
+``w + 20``) turns the vector into the right half plane.
 
 .. code-block:: text
 
@@ -561,7 +582,7 @@ in units of ``2^-16`` turn, is 18 bits signed. The first stage (cycle
    else if Y0 >= 0:   X = -4 X0,  Y = -4 Y0,  Z = 2^15
    else:              X = -4 X0,  Y = -4 Y0,  Z = -2^15
 
-Step ``i`` (``i = 0`` to 11, cycle ``w + 19 + i``) is
+Step ``i`` (``i = 0`` to 11, cycle ``w + 21 + i``) is
 
 .. code-block:: text
 
@@ -570,34 +591,34 @@ Step ``i`` (``i = 0`` to 11, cycle ``w + 19 + i``) is
 
 with ``ATAN[i] = round(2^16 * atan(2^-i) / (2 pi))``, the constants 8192,
 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10 and 5. The output stage
-(cycle ``w + 31``) forms the error, 12 bits signed in units of ``2^-12``
+(cycle ``w + 33``) forms the error, 13 bits signed in units of ``2^-12``
 sample, positive when the samples are taken early.
 
 .. code-block:: text
 
-   ERR = sat_12(-((Z + 8) >>> 4))
+   ERR = TM ? sat_13(-((Z + 4) >>> 3)) : sat_13(-((Z + 8) >>> 4))
 
-``ERR`` and ``USED`` are visible in cycle ``w + 32``. A full turn of
+``ERR`` and ``USED`` are visible in cycle ``w + 34``. A full turn of
 ``det C`` is one sample of the mean timing of the two principal states,
-so the error wraps at half a sample (``T/4``) and its stable points repeat
-every sample. The same holds for each principal state alone at a DGD of
-zero.
+so the determinant error wraps at half a sample (``T/4``) and its stable
+points repeat every sample. A full turn of the trace is two samples, so
+the trace error wraps at one sample and has one stable point per symbol.
 
 7.5 Loop update
 ---------------
 
 The gains are ``kp = tr_kp`` and ``ki = tr_ki`` when ``ctl.state`` is
-``LOCK_TRACK`` in cycle ``w + 32``, and ``tr_kp_acq`` and ``tr_ki_acq``
+``LOCK_TRACK`` in cycle ``w + 34``, and ``tr_kp_acq`` and ``tr_ki_acq``
 otherwise. Every taken window makes one loop update.
 
 .. code-block:: text
 
-   prop   = USED ? (ERR * 2^9) >>> kp : 0                 (end of w + 32, 21 bits)
-   inc    = USED ? (ERR * 2^21) >>> ki : 0                (end of w + 32, 33 bits)
-   DELTA  = clamp(prop + (INTEG >>> 12), 2^15)            (end of w + 33)
+   prop   = USED ? (ERR * 2^9) >>> kp : 0                 (end of w + 34, 22 bits)
+   inc    = USED ? (ERR * 2^21) >>> ki : 0                (end of w + 34, 34 bits)
+   DELTA  = clamp(prop + (INTEG >>> 12), 2^15)            (end of w + 35)
 
 ``DELTA`` uses the integrator value before the update, and a decision in
-cycle ``w + 34`` or later uses the new value. The proportional term stays
+cycle ``w + 36`` or later uses the new value. The proportional term stays
 in ``DELTA`` until the next loop update, so one window of ``ERR`` moves the
 timing by about ``16 * ted_window * 2^-kp`` times the error. A window that
 is not used still updates ``DELTA``, with ``prop = 0``, so a proportional
@@ -605,7 +626,7 @@ term never outlives its window. Apart from a reset, a clear or a CMA entry,
 ``DELTA`` changes only at a loop update.
 
 The whole path, from the emission of a window's last beat to the first
-emission that uses its correction, is 46 cycles (section 11).
+emission that uses its correction, is 48 cycles (section 11).
 
 7.6 Tap centroid
 ----------------
@@ -694,8 +715,10 @@ of the last window before the CMA entry, one when odd samples carry more
 energy than even samples. ``osd_upd`` places the initial spike of the
 initialise command of that CMA entry on tap ``CENTRE + ted_parity`` of XX
 and YY, so the first outputs of CMA are taken at symbol centres whichever
-lock point the loop holds. At a DGD of ``T/2`` the sign of ``QX + QY``
-fades and both parities are equivalent.
+lock point the loop holds. After a reset or a clear ``PAR_LAST`` is zero,
+and the trace mode of section 7.4 then brings the loop to the even lock
+point of the spike. At a DGD of ``T/2`` the sign of ``QX + QY`` fades and
+both parities are equivalent.
 
 The header search and the X/Y row shift work on symbol decisions and need
 no change for the parity, and the centroid of section 7.6 accepts both.
@@ -792,10 +815,10 @@ The latencies below are fixed.
    * - emission to output
      - 7
    * - output of a window's last beat to ``ERR``
-     - 37 (``b`` to ``w + 32``)
+     - 39 (``b`` to ``w + 34``)
    * - emission of a window's last beat to the first emission using its
        correction
-     - 46
+     - 48
    * - frame sync to the first emission with the new counting
      - 1
 
@@ -812,8 +835,8 @@ per-sample increment by ``2^-ki`` times the error. The script
    H(s) = (1 - exp(-s Tw)) / (s Tw)
 
 in samples, where one ``H`` is the window average, the other the hold of
-``DELTA`` over the next window, and ``Td`` the latency of 46 cycles with
-beats back to back (``92 P`` samples, the longest in samples). At the
+``DELTA`` over the next window, and ``Td`` the latency of 48 cycles with
+beats back to back (``96 P`` samples, the longest in samples). At the
 register defaults (``ted_window`` = 32, acquisition ``tr_kp_acq`` = 11,
 ``tr_ki_acq`` = 16, tracking ``tr_kp`` = 12, ``tr_ki`` = 17) it gives the
 results below.
@@ -831,8 +854,8 @@ results below.
      - acquisition
      - 1.41
      - 1.6e-4
-     - 48 degrees
-     - 8.2 dB
+     - 47 degrees
+     - 8.0 dB
    * - 8
      - tracking
      - 1.00
@@ -849,7 +872,7 @@ results below.
      - tracking
      - 1.00
      - 8.0e-5
-     - 64 degrees
+     - 63 degrees
      - 18 dB
    * - 2
      - acquisition
@@ -959,9 +982,9 @@ The unit checks the following properties with concurrent assertions.
   a pending centroid increment or a CMA entry, and ``DELTA`` only with a
   loop update, a CMA entry or a clear.
 * ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
-  stays below 17.
+  stays below 19.
 * A window is taken only with ``SEQ`` at zero, and a loop update follows
-  every taken window by 32 cycles unless the unit was inactive in between.
+  every taken window by 35 cycles unless the unit was inactive in between.
 * The aligned values and ``X0``, ``Y0`` lie within 16 bits signed.
 * A pending centroid increment follows an accepted report by one cycle.
 * Consecutive output beats have ``beat_idx`` increasing by one modulo

@@ -15,7 +15,7 @@ import argparse
 
 import numpy as np
 
-TED_LATENCY = 46     # cycles from the emission of a window's last beat to its correction
+TED_LATENCY = 48     # cycles from the emission of a window's last beat to its correction
 SAMPLES_PER_CYCLE = 6.25e9 / 400e6
 TIMING_FRAC = 21     # timing unit 2^-21 sample
 CENT_FRAC = 33 - TIMING_FRAC      # centroid integral lands 2^-12 below the kick
