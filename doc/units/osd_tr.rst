@@ -608,8 +608,8 @@ the trace error wraps at one sample and has one stable point per symbol.
 ---------------
 
 The gains are ``kp = tr_kp`` and ``ki = tr_ki`` when ``ctl.state`` is
-``LOCK_TRACK`` in cycle ``w + 34``, and ``tr_kp_acq`` and ``tr_ki_acq``
-otherwise. Every taken window makes one loop update.
+``LOCK_SYNC`` or ``LOCK_TRACK`` in cycle ``w + 34``, and ``tr_kp_acq`` and
+``tr_ki_acq`` otherwise. Every taken window makes one loop update.
 
 .. code-block:: text
 
@@ -838,8 +838,8 @@ in samples, where one ``H`` is the window average, the other the hold of
 ``DELTA`` over the next window, and ``Td`` the latency of 48 cycles with
 beats back to back (``96 P`` samples, the longest in samples). At the
 register defaults (``ted_window`` = 32, acquisition ``tr_kp_acq`` = 11,
-``tr_ki_acq`` = 16, tracking ``tr_kp`` = 12, ``tr_ki`` = 17) it gives the
-results below.
+``tr_ki_acq`` = 16 in CMA and FOE, tracking ``tr_kp`` = 12, ``tr_ki`` = 17
+in SYNC and TRACK) it gives the results below.
 
 .. list-table:: Loop at the default gains
    :header-rows: 1
