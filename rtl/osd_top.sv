@@ -93,6 +93,7 @@ module osd_top
   osd_cpr_beat_t [CFG.nsc-1:0]  cpr_beat;
   osd_llr_axis_t [CFG.nsc-1:0]  llr;
   osd_sts_axis_t [CFG.nsc-1:0]  sts_axis;
+  logic          [CFG.nsc-1:0]  ted_parity;
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -141,6 +142,7 @@ module osd_top
       .evt       (evt[lane]),
       .framed    (framed),
       .nco_word  (nco_word),
+      .ted_parity(ted_parity[lane]),
       .slip_count(slip_count)
     );
 
@@ -177,7 +179,8 @@ module osd_top
     .ctx_cfg (ctx_cfg),
     .ctl     (ctl),
     .sched   (sched),
-    .cmd     (cmd),
+    .cmd       (cmd),
+    .ted_parity(ted_parity),
     .win     (win),
     .dd_ref  (dd_ref),
     .bank_req(bank_req),

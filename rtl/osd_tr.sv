@@ -80,9 +80,13 @@ module osd_tr
   // ---------------------------------------------------------------------------
   logic active;
   logic track;
+  logic acquire;
+  logic narrow;
 
   assign active = (ctl.state != LOCK_OFF) && !ctl.clear;
   assign track  = ctl.state == LOCK_TRACK;
+  assign acquire = (ctl.state == LOCK_CMA) || (ctl.state == LOCK_FOE);
+  assign narrow  = (ctl.state == LOCK_SYNC) || (ctl.state == LOCK_TRACK);
 
   // ---------------------------------------------------------------------------
   // NCO and derotator
@@ -179,6 +183,8 @@ module osd_tr
       .active       (active),
       .clear        (ctl.clear),
       .track        (track),
+      .narrow       (narrow),
+      .acquire      (acquire),
       .cma_entry    (ctl.cma_entry),
       .kp           (ctx_cfg.tr_kp),
       .ki           (ctx_cfg.tr_ki),

@@ -12,6 +12,7 @@ module osd_tr_cordic #(
 
     input logic                   in_valid,
     input logic                   in_used,
+    input logic                   in_trace,
     input logic signed [IN_W-1:0] in_re,
     input logic signed [IN_W-1:0] in_im,
 
@@ -50,6 +51,7 @@ module osd_tr_cordic #(
   // ---------------------------------------------------------------------------
   logic valid_q[STEPS+1];
   logic used_q [STEPS+1];
+  logic trace_q[STEPS+1];
   xy_t  x_q    [STEPS+1];
   xy_t  y_q    [STEPS+1];
   z_t   z_q    [STEPS+1];
@@ -72,7 +74,8 @@ module osd_tr_cordic #(
     xy_t y_in;
     x_in = xy_t'(in_re) <<< 2;
     y_in = xy_t'(in_im) <<< 2;
-    used_q[0] <= in_used;
+    used_q[0]  <= in_used;
+    trace_q[0] <= in_trace;
     if (!in_re[IN_W-1]) begin
       x_q[0] <= x_in;
       y_q[0] <= y_in;
@@ -89,7 +92,8 @@ module osd_tr_cordic #(
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < STEPS; i++) begin : g_step
     always_ff @(posedge clk) begin
-      used_q[i+1] <= used_q[i];
+      used_q[i+1]  <= used_q[i];
+      trace_q[i+1] <= trace_q[i];
       if (!y_q[i][XY_W-1]) begin
         x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
@@ -105,12 +109,14 @@ module osd_tr_cordic #(
   // ---------------------------------------------------------------------------
   // Error in 2^-12 sample, positive when sampling early
   // ---------------------------------------------------------------------------
+  // A turn of the trace is two samples, a turn of the determinant one
   logic                    err_valid_q;
   logic                    err_used_q;
   logic signed [ERR_W-1:0] err_q;
   z_t                      negated;
 
-  assign negated = -((z_q[STEPS] + z_t'(8)) >>> 4);
+  assign negated = trace_q[STEPS] ? -((z_q[STEPS] + z_t'(4)) >>> 3)
+                                  : -((z_q[STEPS] + z_t'(8)) >>> 4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,8 @@ module osd_tr_det #(
     // Control
     input logic       active,
     input logic       clear,
+    input logic       acquire,
+    input logic       parity,
     input logic [4:0] ted_det_shift,
 
     // Window from the detector sums
@@ -21,6 +23,7 @@ module osd_tr_det #(
     // Vector to the CORDIC
     output logic                     vec_valid,
     output logic                     vec_used,
+    output logic                     vec_trace,
     output logic signed [MANT_W-1:0] vec_re,
     output logic signed [MANT_W-1:0] vec_im
 );
@@ -30,8 +33,10 @@ module osd_tr_det #(
   localparam int unsigned PROD_W = 2 * MANT_W;
   localparam int unsigned DET_W = PROD_W + 2;
   localparam int unsigned EE_W = PROD_W;
+  localparam int unsigned TT_W = PROD_W + 1;
   localparam int unsigned SEQ_W = 5;
-  localparam int unsigned SEQ_START = 16;
+  localparam int unsigned SEQ_START = 18;
+  localparam int unsigned LAST_STEP = 12;
   localparam int unsigned SHIFT_W = $clog2(DET_W + 1);
 
   // Window value order, as in osd_tr_ted
@@ -134,8 +139,15 @@ module osd_tr_det #(
   mant_t      op_b_q;
   prod_t      prod_q;
 
-  assign load = (seq_q <= SEQ_W'(SEQ_START - 3)) && (seq_q >= SEQ_W'(3));
+  assign load = (seq_q <= SEQ_W'(SEQ_START - 3)) && (seq_q >= SEQ_W'(SEQ_START - 3 - LAST_STEP));
   assign step = 4'(SEQ_START - 3 - seq_q);
+
+  // Trace of C at the common exponent
+  mant_t trace_re;
+  mant_t trace_im;
+
+  assign trace_re = mant_t'((prod_t'(aligned_q[A1]) + prod_t'(aligned_q[A2])) >>> 1);
+  assign trace_im = mant_t'((prod_t'(aligned_q[B1]) + prod_t'(aligned_q[B2])) >>> 1);
 
   always_comb begin
     case (step)
@@ -149,7 +161,9 @@ module osd_tr_det #(
       4'd7:    {op_a, op_b} = {aligned_q[I], aligned_q[T2]};
       4'd8:    {op_a, op_b} = {aligned_q[A1], aligned_q[B2]};
       4'd9:    {op_a, op_b} = {aligned_q[B1], aligned_q[A2]};
-      default: {op_a, op_b} = {aligned_q[E], aligned_q[E]};
+      4'd10:   {op_a, op_b} = {aligned_q[E], aligned_q[E]};
+      4'd11:   {op_a, op_b} = {trace_re, trace_re};
+      default: {op_a, op_b} = {trace_im, trace_im};
     endcase
   end
 
@@ -170,8 +184,9 @@ module osd_tr_det #(
   det_t       re_q;
   det_t       im_q;
   logic [EE_W-1:0] ee_q;
+  logic [TT_W-1:0] tt_q;
 
-  assign acc_on    = (seq_q <= SEQ_W'(SEQ_START - 5)) && (seq_q >= SEQ_W'(1));
+  assign acc_on    = (seq_q <= SEQ_W'(SEQ_START - 5)) && (seq_q >= SEQ_W'(SEQ_START - 5 - LAST_STEP));
   assign acc_step  = 4'(SEQ_START - 5 - seq_q);
   assign prod_wide = det_t'(prod_q);
 
@@ -184,7 +199,9 @@ module osd_tr_det #(
         4'd6:       im_q <= prod_wide <<< 1;
         4'd7:       im_q <= im_q + (prod_wide <<< 1);
         4'd8, 4'd9: im_q <= im_q - prod_wide;
-        default:    ee_q <= EE_W'(prod_q);
+        4'd10:      ee_q <= EE_W'(prod_q);
+        4'd11:      tt_q <= TT_W'(prod_q);
+        default:    tt_q <= tt_q + TT_W'(prod_q);
       endcase
     end
   end
@@ -198,8 +215,13 @@ module osd_tr_det #(
   logic [SHIFT_W-1:0] shift2_q;
   logic               vec_valid_q;
   logic               vec_used_q;
+  logic               vec_trace_q;
   mant_t              vec_re_q;
   mant_t              vec_im_q;
+
+  function automatic mant_t neg16(input mant_t operand);
+    return (operand == mant_t'(-(1 << (MANT_W - 1)))) ? mant_t'((1 << (MANT_W - 1)) - 1) : -operand;
+  endfunction
 
   function automatic logic [DET_W-1:0] magnitude(input det_t signed_value);
     return signed_value[DET_W-1] ? DET_W'(-signed_value) : DET_W'(signed_value);
@@ -211,7 +233,7 @@ module osd_tr_det #(
       mag_valid_q <= 1'b0;
       vec_valid_q <= 1'b0;
     end else begin
-      final_q     <= active && !clear && (seq_q == SEQ_W'(1));
+      final_q     <= active && !clear && (seq_q == SEQ_W'(SEQ_START - 5 - LAST_STEP));
       mag_valid_q <= active && !clear && final_q;
       vec_valid_q <= active && !clear && mag_valid_q;
     end
@@ -228,14 +250,23 @@ module osd_tr_det #(
                                         | (im_q ^ {DET_W{im_q[DET_W-1]}})));
     end
     if (mag_valid_q) begin
-      vec_used_q <= mag_q > DET_W'(ee_q >> ted_det_shift);
-      vec_re_q   <= mant_t'(re_q >>> shift2_q);
-      vec_im_q   <= mant_t'(im_q >>> shift2_q);
+      logic use_trace;
+      use_trace = acquire && ((DET_W'(tt_q) << 1) >= mag_q);
+      vec_used_q  <= mag_q > DET_W'(ee_q >> ted_det_shift);
+      vec_trace_q <= use_trace;
+      if (use_trace) begin
+        vec_re_q <= parity ? neg16(trace_re) : trace_re;
+        vec_im_q <= parity ? trace_im : neg16(trace_im);
+      end else begin
+        vec_re_q <= mant_t'(re_q >>> shift2_q);
+        vec_im_q <= mant_t'(im_q >>> shift2_q);
+      end
     end
   end
 
   assign vec_valid = vec_valid_q;
   assign vec_used  = vec_used_q;
+  assign vec_trace = vec_trace_q;
   assign vec_re    = vec_re_q;
   assign vec_im    = vec_im_q;
 
@@ -258,7 +289,7 @@ module osd_tr_det #(
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_vector_after_take;
-    @(posedge clk) disable iff (!rst_n) vec_valid_q |-> $past(take, 19);
+    @(posedge clk) disable iff (!rst_n) vec_valid_q |-> $past(take, 21);
   endproperty
   a_vector_after_take :
   assert property (p_vector_after_take);

@@ -16,6 +16,8 @@ module osd_tr_loop
     input logic       active,
     input logic       clear,
     input logic       track,
+    input logic       narrow,
+    input logic       acquire,
     input logic       cma_entry,
     input logic [4:0] kp,
     input logic [4:0] ki,
@@ -39,7 +41,7 @@ module osd_tr_loop
 
   localparam int unsigned ACC_W = 32;
   localparam int unsigned MANT_W = 16;
-  localparam int unsigned ERR_W = 12;
+  localparam int unsigned ERR_W = 13;
   localparam int unsigned PROP_SHIFT = 9;
   localparam int unsigned INC_SHIFT = 21;
   localparam int unsigned PROP_W = ERR_W + PROP_SHIFT;
@@ -57,6 +59,8 @@ module osd_tr_loop
   typedef logic signed [INT_W-1:0] integ_t;
   typedef logic signed [CINC_W-1:0] cinc_t;
   typedef logic signed [INC_W+1:0] wide_t;
+
+  logic parity_q;
 
   // ---------------------------------------------------------------------------
   // Detector sums and window
@@ -88,6 +92,7 @@ module osd_tr_loop
   // ---------------------------------------------------------------------------
   logic                     vec_valid;
   logic                     vec_used;
+  logic                     vec_trace;
   logic signed [MANT_W-1:0] vec_re;
   logic signed [MANT_W-1:0] vec_im;
 
@@ -98,12 +103,15 @@ module osd_tr_loop
       .rst_n        (rst_n),
       .active       (active),
       .clear        (clear),
+      .acquire      (acquire),
+      .parity       (parity_q),
       .ted_det_shift(ted_det_shift),
       .take         (take),
       .window       (window),
       .idle         (det_idle),
       .vec_valid    (vec_valid),
       .vec_used     (vec_used),
+      .vec_trace    (vec_trace),
       .vec_re       (vec_re),
       .vec_im       (vec_im)
   );
@@ -121,6 +129,7 @@ module osd_tr_loop
       .active   (active && !clear),
       .in_valid (vec_valid),
       .in_used  (vec_used),
+      .in_trace (vec_trace),
       .in_re    (vec_re),
       .in_im    (vec_im),
       .err_valid(err_valid),
@@ -137,8 +146,8 @@ module osd_tr_loop
   logic [4:0] gain_p;
   logic [4:0] gain_i;
 
-  assign gain_p = track ? kp : kp_acq;
-  assign gain_i = track ? ki : ki_acq;
+  assign gain_p = narrow ? kp : kp_acq;
+  assign gain_i = narrow ? ki : ki_acq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +195,6 @@ module osd_tr_loop
   integ_t integ_q;
   integ_t trk_q;
   logic signed [DELTA_W-1:0] delta_q;
-  logic parity_q;
   logic update;
   logic integrate;
   logic restart;
@@ -278,7 +286,7 @@ module osd_tr_loop
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_update_after_take;
-    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(take, 34);
+    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(take, 36);
   endproperty
   a_update_after_take :
   assert property (p_update_after_take);

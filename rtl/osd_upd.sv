@@ -25,6 +25,7 @@ module osd_upd
     input osd_sched_t                 sched,
     /* verilator lint_on UNUSEDSIGNAL */
     input osd_cmd_t     [CFG.nsc-1:0] cmd,
+    input logic         [CFG.nsc-1:0] ted_parity,
 
     // Lanes
     input  win_t        [CFG.nsc-1:0] win,
@@ -364,6 +365,7 @@ module osd_upd
           .CFG(CFG)
       ) u_cmd (
           .init     (pend_q[c].init),
+          .odd      (ted_parity[c]),
           .orth     (pend_q[c].orth),
           .shift_row(pend_q[c].shift_row),
           .taps     (tap_q),

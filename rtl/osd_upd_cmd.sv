@@ -7,8 +7,9 @@ module osd_upd_cmd
 #(
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
-    // Pending commands
+    // Pending commands, spike one tap later on odd sample parity
     input logic       init,
+    input logic       odd,
     input logic       orth,
     input logic [1:0] shift_row,
 
@@ -37,8 +38,8 @@ module osd_upd_cmd
     taps_t orthed;
     if (init) begin
       start = '0;
-      start[0][CENTRE].re = SPIKE;
-      start[3][CENTRE].re = SPIKE;
+      start[0][CENTRE+int'(odd)].re = SPIKE;
+      start[3][CENTRE+int'(odd)].re = SPIKE;
     end else begin
       start = taps;
     end

@@ -58,6 +58,7 @@ module tb_osd_upd;
   osd_ctx_ctl_t  [NSC-1:0] ctl;
   osd_sched_t              sched;
   osd_cmd_t      [NSC-1:0] cmd;
+  logic          [NSC-1:0] ted_parity = '0;
   osd_win_t      [NSC-1:0] win;
   osd_dd_ref_t   [NSC-1:0] dd_ref;
   osd_bank_req_t [NSC-1:0] bank_req;
@@ -77,7 +78,8 @@ module tb_osd_upd;
       .ctx_cfg (ctx_cfg),
       .ctl     (ctl),
       .sched   (sched),
-      .cmd     (cmd),
+      .cmd       (cmd),
+      .ted_parity(ted_parity),
       .win     (win),
       .dd_ref  (dd_ref),
       .bank_req(bank_req),
@@ -170,6 +172,7 @@ module tb_osd_upd;
     longint                    energy         [NSC];
     int                        landed         [NSC];
     bit                        p_init         [NSC];
+    bit                        parity         [NSC];
     bit                        p_orth         [NSC];
     bit                        p_freq         [NSC];
     bit           [1:0]        p_shift        [NSC];
@@ -565,8 +568,8 @@ module tb_osd_upd;
             end
           end
           if (p_init[c]) begin
-            wr[0][C] = 64'sh400000;
-            wr[3][C] = 64'sh400000;
+            wr[0][C+parity[c]] = 64'sh400000;
+            wr[3][C+parity[c]] = 64'sh400000;
           end
           if (p_orth[c]) begin
             longint sr[4][N];
@@ -1041,6 +1044,9 @@ module tb_osd_upd;
         dd_ref[c]           = ref_in[c];
         bank_rsp[c]         = '0;
         bank_rsp[c].load_ok = load_ok_in[c];
+        // The parity changes at random, as at any CMA entry of the lane
+        if ($urandom_range(63) == 0) ted_parity[c] = ~ted_parity[c];
+        model.parity[c] = ted_parity[c];
       end
       #1;
       model.step(s_in, ctl_in, cfg_in, cmd_in, win_in, ref_in, load_ok_in);
