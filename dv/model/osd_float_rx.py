@@ -74,15 +74,14 @@ class RxCfg:
     sing_thresh: float = 0.25
 
     # lane loops, per window and per sample of detector error
-    tr_kp: float = 2.0 ** -12        # TRACK, increment held for a window
+    tr_kp: float = 2.0 ** -12        # SYNC and TRACK, increment held for a window
     tr_ki: float = 2.0 ** -17        # increment added to the integrator
-    tr_kp_acq: float = 2.0 ** -11    # other states
+    tr_kp_acq: float = 2.0 ** -11    # CMA and FOE
     tr_ki_acq: float = 2.0 ** -16
     ted_window: int = 256            # symbols per determinant
     ted_det_shift: int = 12          # windows with a small determinant are dropped
     ted_delay: int = 48              # beats to the correction, the hardware takes 46 cycles
     tr_clamp: float = 1.5e-4         # integrator clamp, samples per sample
-    ted_gardner: bool = False        # plain Gardner error, the trace of the same products
     cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
@@ -217,6 +216,7 @@ class Lane:
         self.ted_trace = 0.0
         self.ted_used = 0
         self.ted_dropped = 0
+        self.ted_trace_used = 0
         self.tr_int_track = 0.0
         self.parity = 0
         self.beat_count = 0
@@ -326,17 +326,21 @@ class Lane:
             return
         c = self.ted_acc
         det = c[0, 0] * c[1, 1] - c[0, 1] * c[1, 0]
-        if self.cfg.ted_gardner:
-            det = np.trace(c)
         self.ted_parity = int(self.ted_dacc < 0)
         self.ted_trace = self.ted_dacc
         # max(|Re|, |Im|) stands for |det|, as in the hardware
+        size = max(abs(det.real), abs(det.imag))
+        trace = np.trace(c) * (-1) ** self.parity
         error = 0.0
-        if max(abs(det.real), abs(det.imag)) * 2.0 ** self.cfg.ted_det_shift >= self.ted_energy ** 2:
+        if size * 2.0 ** self.cfg.ted_det_shift >= self.ted_energy ** 2:
             self.ted_used += 1
-            error = -np.angle(det) / (2 * math.pi)
-            if self.cfg.ted_gardner:
-                error *= 2
+            # Before SYNC a strong trace holds the loop on the spike's parity,
+            # which the determinant cannot tell from the other one.
+            if not self.tracking and abs(trace) ** 2 >= 2 * size:
+                self.ted_trace_used += 1
+                error = -np.angle(trace) / math.pi
+            else:
+                error = -np.angle(det) / (2 * math.pi)
         else:
             self.ted_dropped += 1
         self.ted_pending.append((self.beat_count + self.cfg.ted_delay, error))
@@ -346,7 +350,7 @@ class Lane:
         self.ted_beats = 0
 
     def tr_loop(self, error):
-        if self.in_track:
+        if self.tracking:
             kp, ki = self.cfg.tr_kp, self.cfg.tr_ki
         else:
             kp, ki = self.cfg.tr_kp_acq, self.cfg.tr_ki_acq
