@@ -440,30 +440,30 @@ module osd_regs
     end
 
     always_comb begin
-      ctx_cfg[c]             = '0;
-      ctx_cfg[c].enable      = ctx_active[c][CTX_CTRL][0];
-      ctx_cfg[c].mod16       = ctx_active[c][CTX_CTRL][1];
-      ctx_cfg[c].step_cma    = ctx_active[c][CTX_STEPS][4:0];
-      ctx_cfg[c].step_rde    = ctx_active[c][CTX_STEPS][12:8];
-      ctx_cfg[c].step_dd     = ctx_active[c][CTX_STEPS][20:16];
-      ctx_cfg[c].tr_kp       = ctx_active[c][CTX_TR_GAINS][4:0];
-      ctx_cfg[c].tr_ki       = ctx_active[c][CTX_TR_GAINS][12:8];
-      ctx_cfg[c].tr_kp_acq   = ctx_active[c][CTX_TR_GAINS][20:16];
-      ctx_cfg[c].tr_ki_acq   = ctx_active[c][CTX_TR_GAINS][28:24];
-      ctx_cfg[c].cent_kp     = ctx_active[c][CTX_LOOP_GAINS][4:0];
-      ctx_cfg[c].cent_ki     = ctx_active[c][CTX_LOOP_GAINS][28:24];
-      ctx_cfg[c].trk_step    = ctx_active[c][CTX_LOOP_GAINS][12:8];
-      ctx_cfg[c].ft_gain     = ctx_active[c][CTX_LOOP_GAINS][20:16];
-      ctx_cfg[c].cpr_window  = ctx_active[c][CTX_CPR][5:0];
-      ctx_cfg[c].slip_pilots = ctx_active[c][CTX_CPR][11:8];
-      ctx_cfg[c].miss_limit  = ctx_active[c][CTX_CPR][19:16];
-      ctx_cfg[c].hdr_thresh  = ctx_active[c][CTX_LLR][15:8];
-      ctx_cfg[c].snr_thresh  = ctx_active[c][CTX_SNR_THRESH][15:0];
-      ctx_cfg[c].cma_thresh  = ctx_active[c][CTX_CMA_THRESH][15:0];
-      ctx_cfg[c].cma_updates = ctx_active[c][CTX_CMA_UPDATES][11:0];
-      ctx_cfg[c].rde_updates = ctx_active[c][CTX_SYNC_UPDATES][11:0];
-      ctx_cfg[c].dd_updates  = ctx_active[c][CTX_SYNC_UPDATES][27:16];
-      ctx_cfg[c].sync_thresh = ctx_active[c][CTX_SYNC_THRESH][6:0];
+      ctx_cfg[c]               = '0;
+      ctx_cfg[c].enable        = ctx_active[c][CTX_CTRL][0];
+      ctx_cfg[c].mod16         = ctx_active[c][CTX_CTRL][1];
+      ctx_cfg[c].step_cma      = ctx_active[c][CTX_STEPS][4:0];
+      ctx_cfg[c].step_rde      = ctx_active[c][CTX_STEPS][12:8];
+      ctx_cfg[c].step_dd       = ctx_active[c][CTX_STEPS][20:16];
+      ctx_cfg[c].tr_kp         = ctx_active[c][CTX_TR_GAINS][4:0];
+      ctx_cfg[c].tr_ki         = ctx_active[c][CTX_TR_GAINS][12:8];
+      ctx_cfg[c].tr_kp_acq     = ctx_active[c][CTX_TR_GAINS][20:16];
+      ctx_cfg[c].tr_ki_acq     = ctx_active[c][CTX_TR_GAINS][28:24];
+      ctx_cfg[c].cent_kp       = ctx_active[c][CTX_LOOP_GAINS][4:0];
+      ctx_cfg[c].cent_ki       = ctx_active[c][CTX_LOOP_GAINS][28:24];
+      ctx_cfg[c].trk_step      = ctx_active[c][CTX_LOOP_GAINS][12:8];
+      ctx_cfg[c].ft_gain       = ctx_active[c][CTX_LOOP_GAINS][20:16];
+      ctx_cfg[c].cpr_window    = ctx_active[c][CTX_CPR][5:0];
+      ctx_cfg[c].slip_pilots   = ctx_active[c][CTX_CPR][11:8];
+      ctx_cfg[c].miss_limit    = ctx_active[c][CTX_CPR][19:16];
+      ctx_cfg[c].hdr_thresh    = ctx_active[c][CTX_LLR][15:8];
+      ctx_cfg[c].snr_thresh    = ctx_active[c][CTX_SNR_THRESH][15:0];
+      ctx_cfg[c].cma_thresh    = ctx_active[c][CTX_CMA_THRESH][15:0];
+      ctx_cfg[c].cma_updates   = ctx_active[c][CTX_CMA_UPDATES][11:0];
+      ctx_cfg[c].rde_updates   = ctx_active[c][CTX_SYNC_UPDATES][11:0];
+      ctx_cfg[c].dd_updates    = ctx_active[c][CTX_SYNC_UPDATES][27:16];
+      ctx_cfg[c].sync_thresh   = ctx_active[c][CTX_SYNC_THRESH][6:0];
       ctx_cfg[c].ted_window    = ctx_active[c][CTX_TED][5:0];
       ctx_cfg[c].ted_det_shift = ctx_active[c][CTX_TED][12:8];
 

@@ -83,8 +83,8 @@ module osd_tr
   logic acquire;
   logic narrow;
 
-  assign active = (ctl.state != LOCK_OFF) && !ctl.clear;
-  assign track  = ctl.state == LOCK_TRACK;
+  assign active  = (ctl.state != LOCK_OFF) && !ctl.clear;
+  assign track   = ctl.state == LOCK_TRACK;
   assign acquire = (ctl.state == LOCK_CMA) || (ctl.state == LOCK_FOE);
   assign narrow  = (ctl.state == LOCK_SYNC) || (ctl.state == LOCK_TRACK);
 

@@ -154,7 +154,9 @@ module osd_tr_cordic #(
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_error_after_vector;
-    @(posedge clk) disable iff (!rst_n) err_valid_q |-> $past(in_valid, STEPS + 2);
+    @(posedge clk) disable iff (!rst_n) err_valid_q |-> $past(
+        in_valid, STEPS + 2
+    );
   endproperty
   a_error_after_vector :
   assert property (p_error_after_vector);

@@ -101,13 +101,13 @@ module osd_tr_det #(
 
   always_comb begin
     for (int unsigned k = 0; k < 9; k++) begin
-      value[k] = v_t'(window[k]) <<< ((k == W_TR || k == W_TI) ? 0 : 1);
+      value[k] = v_t'($signed(window[k])) <<< ((k == W_TR || k == W_TI) ? 0 : 1);
     end
   end
 
-  logic [V_W-1:0]     or_q;
-  logic [SHIFT_W-1:0] shift_q;
-  mant_t [8:0]        aligned_q;
+  logic  [    V_W-1:0] or_q;
+  logic  [SHIFT_W-1:0] shift_q;
+  mant_t [        8:0] aligned_q;
 
   always_ff @(posedge clk) begin
     if (seq_q == SEQ_W'(SEQ_START)) begin
@@ -123,7 +123,7 @@ module osd_tr_det #(
     end
     if (seq_q == SEQ_W'(SEQ_START - 2)) begin
       for (int unsigned k = 0; k < 9; k++) begin
-        aligned_q[k] <= mant_t'(value[k] >>> shift_q);
+        aligned_q[k] <= mant_t'($signed(value[k]) >>> shift_q);
       end
     end
   end
@@ -131,13 +131,13 @@ module osd_tr_det #(
   // ---------------------------------------------------------------------------
   // Shared multiplier (operands w + 3 to w + 13)
   // ---------------------------------------------------------------------------
-  logic [3:0] step;
-  logic       load;
-  mant_t      op_a;
-  mant_t      op_b;
-  mant_t      op_a_q;
-  mant_t      op_b_q;
-  prod_t      prod_q;
+  logic  [3:0] step;
+  logic        load;
+  mant_t       op_a;
+  mant_t       op_b;
+  mant_t       op_a_q;
+  mant_t       op_b_q;
+  prod_t       prod_q;
 
   assign load = (seq_q <= SEQ_W'(SEQ_START - 3)) && (seq_q >= SEQ_W'(SEQ_START - 3 - LAST_STEP));
   assign step = 4'(SEQ_START - 3 - seq_q);
@@ -146,8 +146,16 @@ module osd_tr_det #(
   mant_t trace_re;
   mant_t trace_im;
 
-  assign trace_re = mant_t'((prod_t'(aligned_q[A1]) + prod_t'(aligned_q[A2])) >>> 1);
-  assign trace_im = mant_t'((prod_t'(aligned_q[B1]) + prod_t'(aligned_q[B2])) >>> 1);
+  assign trace_re = mant_t'((prod_t'($signed(
+      aligned_q[A1]
+  )) + prod_t'($signed(
+      aligned_q[A2]
+  ))) >>> 1);
+  assign trace_im = mant_t'((prod_t'($signed(
+      aligned_q[B1]
+  )) + prod_t'($signed(
+      aligned_q[B2]
+  ))) >>> 1);
 
   always_comb begin
     case (step)
@@ -178,30 +186,30 @@ module osd_tr_det #(
   // ---------------------------------------------------------------------------
   // Determinant and energy (w + 5 to w + 15)
   // ---------------------------------------------------------------------------
-  logic [3:0] acc_step;
-  logic       acc_on;
-  det_t       prod_wide;
-  det_t       re_q;
-  det_t       im_q;
+  logic [     3:0] acc_step;
+  logic            acc_on;
+  det_t            prod_wide;
+  det_t            re_q;
+  det_t            im_q;
   logic [EE_W-1:0] ee_q;
   logic [TT_W-1:0] tt_q;
 
-  assign acc_on    = (seq_q <= SEQ_W'(SEQ_START - 5)) && (seq_q >= SEQ_W'(SEQ_START - 5 - LAST_STEP));
-  assign acc_step  = 4'(SEQ_START - 5 - seq_q);
+  assign acc_on = (seq_q <= SEQ_W'(SEQ_START - 5)) && (seq_q >= SEQ_W'(SEQ_START - 5 - LAST_STEP));
+  assign acc_step = 4'(SEQ_START - 5 - seq_q);
   assign prod_wide = det_t'(prod_q);
 
   always_ff @(posedge clk) begin
     if (acc_on) begin
       case (acc_step)
-        4'd0:       re_q <= prod_wide;
+        4'd0:             re_q <= prod_wide;
         4'd1, 4'd2, 4'd3: re_q <= re_q - prod_wide;
-        4'd4, 4'd5: re_q <= re_q + prod_wide;
-        4'd6:       im_q <= prod_wide <<< 1;
-        4'd7:       im_q <= im_q + (prod_wide <<< 1);
-        4'd8, 4'd9: im_q <= im_q - prod_wide;
-        4'd10:      ee_q <= EE_W'(prod_q);
-        4'd11:      tt_q <= TT_W'(prod_q);
-        default:    tt_q <= tt_q + TT_W'(prod_q);
+        4'd4, 4'd5:       re_q <= re_q + prod_wide;
+        4'd6:             im_q <= prod_wide <<< 1;
+        4'd7:             im_q <= im_q + (prod_wide <<< 1);
+        4'd8, 4'd9:       im_q <= im_q - prod_wide;
+        4'd10:            ee_q <= EE_W'(prod_q);
+        4'd11:            tt_q <= TT_W'(prod_q);
+        default:          tt_q <= tt_q + TT_W'(prod_q);
       endcase
     end
   end
@@ -209,15 +217,15 @@ module osd_tr_det #(
   // ---------------------------------------------------------------------------
   // Magnitude, threshold and vector (w + 16, w + 17)
   // ---------------------------------------------------------------------------
-  logic               final_q;
-  logic               mag_valid_q;
-  logic [DET_W-1:0]   mag_q;
-  logic [SHIFT_W-1:0] shift2_q;
-  logic               vec_valid_q;
-  logic               vec_used_q;
-  logic               vec_trace_q;
-  mant_t              vec_re_q;
-  mant_t              vec_im_q;
+  logic                final_q;
+  logic                mag_valid_q;
+  logic  [  DET_W-1:0] mag_q;
+  logic  [SHIFT_W-1:0] shift2_q;
+  logic                vec_valid_q;
+  logic                vec_used_q;
+  logic                vec_trace_q;
+  mant_t               vec_re_q;
+  mant_t               vec_im_q;
 
   function automatic mant_t neg16(input mant_t operand);
     return (operand == mant_t'(-(1 << (MANT_W - 1)))) ? mant_t'((1 << (MANT_W - 1)) - 1) : -operand;
@@ -243,11 +251,12 @@ module osd_tr_det #(
     if (final_q) begin
       logic [DET_W-1:0] mag_re;
       logic [DET_W-1:0] mag_im;
-      mag_re   = magnitude(re_q);
-      mag_im   = magnitude(im_q);
-      mag_q    <= (mag_re > mag_im) ? mag_re : mag_im;
-      shift2_q <= mant_shift(bit_length((re_q ^ {DET_W{re_q[DET_W-1]}})
-                                        | (im_q ^ {DET_W{im_q[DET_W-1]}})));
+      mag_re = magnitude(re_q);
+      mag_im = magnitude(im_q);
+      mag_q <= (mag_re > mag_im) ? mag_re : mag_im;
+      shift2_q <= mant_shift(
+          bit_length((re_q ^ {DET_W{re_q[DET_W-1]}}) | (im_q ^ {DET_W{im_q[DET_W-1]}}))
+      );
     end
     if (mag_valid_q) begin
       logic use_trace;
@@ -289,7 +298,9 @@ module osd_tr_det #(
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_vector_after_take;
-    @(posedge clk) disable iff (!rst_n) vec_valid_q |-> $past(take, 21);
+    @(posedge clk) disable iff (!rst_n) vec_valid_q |-> $past(
+        take, 21
+    );
   endproperty
   a_vector_after_take :
   assert property (p_vector_after_take);

@@ -60,7 +60,7 @@ module osd_tr_loop
   typedef logic signed [CINC_W-1:0] cinc_t;
   typedef logic signed [INC_W+1:0] wide_t;
 
-  logic parity_q;
+  logic                         parity_q;
 
   // ---------------------------------------------------------------------------
   // Detector sums and window
@@ -140,11 +140,11 @@ module osd_tr_loop
   // ---------------------------------------------------------------------------
   // Gain shifts
   // ---------------------------------------------------------------------------
-  logic       valid_g_q;
-  prop_t      prop_q;
-  inc_t       inc_q;
-  logic [4:0] gain_p;
-  logic [4:0] gain_i;
+  logic        valid_g_q;
+  prop_t       prop_q;
+  inc_t        inc_q;
+  logic  [4:0] gain_p;
+  logic  [4:0] gain_i;
 
   assign gain_p = narrow ? kp : kp_acq;
   assign gain_i = narrow ? ki : ki_acq;
@@ -157,10 +157,16 @@ module osd_tr_loop
     end
   end
 
+  // Unused windows scale nothing, kept apart so the shifts stay signed
   always_ff @(posedge clk) begin
     if (err_valid) begin
-      prop_q <= err_used ? (prop_t'(err) <<< PROP_SHIFT) >>> gain_p : '0;
-      inc_q  <= err_used ? (inc_t'(err) <<< INC_SHIFT) >>> gain_i : '0;
+      if (err_used) begin
+        prop_q <= (prop_t'(err) <<< PROP_SHIFT) >>> gain_p;
+        inc_q  <= (inc_t'(err) <<< INC_SHIFT) >>> gain_i;
+      end else begin
+        prop_q <= '0;
+        inc_q  <= '0;
+      end
     end
   end
 
@@ -277,8 +283,7 @@ module osd_tr_loop
   assert property (p_integ_range);
 
   property p_trk_range;
-    @(posedge clk) disable iff (!rst_n)
-    (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
+    @(posedge clk) disable iff (!rst_n) (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
   endproperty
   a_trk_range :
   assert property (p_trk_range);
@@ -286,7 +291,9 @@ module osd_tr_loop
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_update_after_take;
-    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(take, 36);
+    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(
+        take, 36
+    );
   endproperty
   a_update_after_take :
   assert property (p_update_after_take);

@@ -23,10 +23,10 @@ module osd_tr_ted
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Window hand-over to the determinant
-    input  logic                            det_idle,
-    output logic                            take,
-    output logic signed [8:0][ACC_W-1:0]    window,
-    output logic                            par_last
+    input  logic                         det_idle,
+    output logic                         take,
+    output logic signed [8:0][ACC_W-1:0] window,
+    output logic                         par_last
 );
 
   localparam int unsigned NS = 2 * CFG.p;
@@ -120,8 +120,8 @@ module osd_tr_ted
   sq_t [N_SQ-1:0] sq_y_q;
   sq_t [N_SQ-1:0] xy_re_q;
   sq_t [N_SQ-1:0] xy_im_q;
-  md_t [N_G-1:0]  gx_q;
-  md_t [N_G-1:0]  gy_q;
+  md_t [ N_G-1:0] gx_q;
+  md_t [ N_G-1:0] gy_q;
   md_t [N_SQ-1:0] t_re_q;
   md_t [N_SQ-1:0] t_im_q;
 
@@ -299,9 +299,9 @@ module osd_tr_ted
   logic [WC_W-1:0] window_beats;
   logic            beat_in;
   logic            close;
-  acc_t [8:0]      acc_q;
-  acc_t [8:0]      total;
-  acc_t [8:0]      window_q;
+  acc_t [     8:0] acc_q;
+  acc_t [     8:0] total;
+  acc_t [     8:0] window_q;
   logic            par_last_q;
 
   assign window_beats = WC_W'((ted_window == '0) ? 6'd1 : ted_window) << (3 - LOG_P);
@@ -311,7 +311,7 @@ module osd_tr_ted
 
   always_comb begin
     for (int unsigned k = 0; k < 9; k++) begin
-      total[k] = acc_q[k] + acc_t'(beat_sum[k]);
+      total[k] = $signed(acc_q[k]) + acc_t'($signed(beat_sum[k]));
     end
   end
 
@@ -329,7 +329,7 @@ module osd_tr_ted
     end else if (close) begin
       count_q    <= '0;
       acc_q      <= '0;
-      par_last_q <= (total[W_QX] + total[W_QY]) < 0;
+      par_last_q <= ($signed(total[W_QX]) + $signed(total[W_QY])) < 0;
     end else if (beat_in) begin
       count_q <= count_q + 1'b1;
       acc_q   <= total;

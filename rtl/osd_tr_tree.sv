@@ -3,11 +3,11 @@
 // =============================================================================
 
 module osd_tr_tree #(
-    parameter int unsigned         TERMS  = 16,
-    parameter int unsigned         TERM_W = 20,
-    parameter int unsigned         SUM_W  = 27,
+    parameter int unsigned             TERMS  = 16,
+    parameter int unsigned             TERM_W = 20,
+    parameter int unsigned             SUM_W  = 27,
     // Bit i set subtracts term i
-    parameter logic [TERMS-1:0]    NEG    = '0
+    parameter logic        [TERMS-1:0] NEG    = '0
 ) (
     input logic clk,
 
@@ -32,8 +32,8 @@ module osd_tr_tree #(
   // ---------------------------------------------------------------------------
   // Three stages of four inputs
   // ---------------------------------------------------------------------------
-  sum_t stage1_q[N1];
-  sum_t stage2_q[N2];
+  sum_t stage1_q [N1];
+  sum_t stage2_q [N2];
   sum_t stage3_q;
 
   always_ff @(posedge clk) begin

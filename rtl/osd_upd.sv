@@ -252,13 +252,13 @@ module osd_upd
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  logic                           rot_vld_q [1:4];
-  logic  [  CTX_W-1:0]            rot_ctx_q [1:4];
-  logic  [  NCO_W-1:0]            rot_word_q[1:4];
-  logic  [       15:0]            rot_dw_q;
-  logic  [  NTAPS-1:0][      7:0] rot_idx_q;
-  taps_t                          rot_taps;
-  logic  [MAX_NSC-1:0]            rot_done;
+  logic                     rot_vld_q [1:4];
+  logic  [  CTX_W-1:0]      rot_ctx_q [1:4];
+  logic  [  NCO_W-1:0]      rot_word_q[1:4];
+  logic  [       15:0]      rot_dw_q;
+  logic  [  NTAPS-1:0][7:0] rot_idx_q;
+  taps_t                    rot_taps;
+  logic  [MAX_NSC-1:0]      rot_done;
 
   for (genvar c = 0; c < MAX_NSC; c++) begin : g_exec
     assign rot_busy[c]  = (rot_vld_q[1] & (rot_ctx_q[1] == CTX_W'(c)))
