@@ -244,19 +244,21 @@ module osd_tr_loop
       delta_q  <= '0;
       trk_q    <= '0;
       parity_q <= 1'b0;
-    end else if (restart) begin
-      integ_q  <= trk_q;
-      delta_q  <= DELTA_W'(restart_delta);
-      parity_q <= par_last;
     end else begin
-      if (update) begin
-        delta_q <= DELTA_W'(next_delta);
-      end
-      if (integrate) begin
-        integ_q <= INT_W'(next_integ);
-      end
       if (track && active) begin
         trk_q <= integ_q;
+      end
+      if (restart) begin
+        integ_q  <= trk_q;
+        delta_q  <= DELTA_W'(restart_delta);
+        parity_q <= par_last;
+      end else begin
+        if (update) begin
+          delta_q <= DELTA_W'(next_delta);
+        end
+        if (integrate) begin
+          integ_q <= INT_W'(next_integ);
+        end
       end
     end
   end
