@@ -34,6 +34,8 @@ class tr_stim #(
   int                        ki_acq;
   int                        cent_kp;
   int                        cent_ki;
+  int                        ted_window;
+  int                        ted_det_shift;
   int                        wd_limit;
 endclass
 
@@ -70,7 +72,8 @@ class tr_model #(
   localparam int DEPTH = 8 * P;
   localparam int LOG_P = $clog2(P);
   localparam int DELTA_MAX = 1 << 15;
-  localparam int INT_MAX = 1 << 27;
+  localparam int INT_MAX = 1310720;
+  localparam int SEQ_START = 18;
   localparam int KICK_MAX = 1 << 19;
 
   int            sintab              [256];
@@ -119,11 +122,24 @@ class tr_model #(
   // Loop
   int            prev_re             [  2] [2];
   int            prev_im             [  2] [2];
-  longint        loop_due            [  $];
-  longint        loop_g              [  $];
-  longint        loop_prop           [  $];
-  longint        loop_inc            [  $];
-  bit            loop_scaled         [  $];
+  longint        sum_due             [  $];
+  longint        sum_val             [  $] [9];
+  longint        acc                 [  9];
+  int            wc;
+  int            seq;
+  bit            par_last;
+  bit            parity;
+  longint        trk;
+  longint        win_take            [  $];
+  longint        win_val             [  $] [9];
+  int            win_err             [  $];
+  bit            win_used            [  $];
+  longint        win_prop            [  $];
+  longint        win_inc             [  $];
+  int            windows;
+  int            windows_used;
+  int            windows_trace;
+  bit            last_trace;
 
   // Watchdog
   int            wd_count;
@@ -184,13 +200,20 @@ class tr_model #(
         prev_im[pol][k] = 0;
       end
     end
-    loop_due.delete();
-    loop_g.delete();
-    loop_prop.delete();
-    loop_inc.delete();
-    loop_scaled.delete();
+    drop_loop();
+    for (int k = 0; k < 9; k++) acc[k] = 0;
+    wc         = 0;
+    seq        = 0;
+    par_last   = 0;
+    parity     = 0;
+    trk        = 0;
     wd_count   = 0;
     wd_expired = 0;
+  endfunction
+
+  // Centroid less the nearest whole tap, Q5.6
+  static function int wrap_centroid(int centroid);
+    return ((centroid + 32) & 63) - 32;
   endfunction
 
   static function int sat(longint value, int bits);
@@ -259,6 +282,138 @@ class tr_model #(
   // Outputs of the current cycle
   function bit [31:0] nco_word_out();
     return word;
+  endfunction
+
+  function void drop_loop();
+    sum_due.delete();
+    sum_val.delete();
+    win_take.delete();
+    win_val.delete();
+    win_err.delete();
+    win_used.delete();
+    win_prop.delete();
+    win_inc.delete();
+  endfunction
+
+  // Highest one of a magnitude pattern, plus one
+  static function int bit_length(longint value);
+    int length;
+    length = 0;
+    for (int k = 0; k < 63; k++) if (value[k]) length = k + 1;
+    return length;
+  endfunction
+
+  static function longint ones(longint value);
+    return (value < 0) ? ~value : value;
+  endfunction
+
+  // Beat sums QX QY GX GY R I TR TI E of section 7.1
+  function void beat_sums(item_t it, output longint v[9]);
+    for (int k = 0; k < 9; k++) v[k] = 0;
+    for (int i = 0; i < NS; i++) begin
+      longint xr, xi, yr, yi;
+      int sg;
+      xr = it.smp_re[0][i];
+      xi = it.smp_im[0][i];
+      yr = it.smp_re[1][i];
+      yi = it.smp_im[1][i];
+      sg = (i % 2) ? -1 : 1;
+      v[0] += sg * (xr * xr + xi * xi);
+      v[1] += sg * (yr * yr + yi * yi);
+      v[4] += sg * (xr * yr + xi * yi);
+      v[5] += sg * (xi * yr - xr * yi);
+      v[8] += xr * xr + xi * xi + yr * yr + yi * yi;
+    end
+    for (int n = 0; n < P; n++) begin
+      longint mr[2], mi[2], dr[2], di[2];
+      for (int pol = 0; pol < 2; pol++) begin
+        int er, ei;
+        if (n == 0) begin
+          er      = prev_re[pol][0];
+          ei      = prev_im[pol][0];
+          mr[pol] = prev_re[pol][1];
+          mi[pol] = prev_im[pol][1];
+        end else begin
+          er      = it.smp_re[pol][2*n-2];
+          ei      = it.smp_im[pol][2*n-2];
+          mr[pol] = it.smp_re[pol][2*n-1];
+          mi[pol] = it.smp_im[pol][2*n-1];
+        end
+        dr[pol] = er - it.smp_re[pol][2*n];
+        di[pol] = ei - it.smp_im[pol][2*n];
+      end
+      v[2] += mr[0] * dr[0] + mi[0] * di[0];
+      v[3] += mr[1] * dr[1] + mi[1] * di[1];
+      v[6] += mr[0] * dr[1] + mi[0] * di[1] + dr[0] * mr[1] + di[0] * mi[1];
+      v[7] += mi[0] * dr[1] - mr[0] * di[1] + di[0] * mr[1] - dr[0] * mi[1];
+    end
+  endfunction
+
+  static function longint neg16(longint value);
+    return (value == -32768) ? 32767 : -value;
+  endfunction
+
+  // Sections 7.3 and 7.4: determinant or trace, threshold and CORDIC
+  static function void window_error(longint w[9], int det_shift, bit acquire, bit par,
+                                    output bit used, output bit tm, output int err);
+    longint vv[9];
+    longint a[9];
+    longint orv;
+    int     sh;
+    longint re, im, ee, tt, u, v, m, x0, y0, or2;
+    int     sh2;
+    longint x, y, z;
+    int     atan_tab[12] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
+    orv = 0;
+    for (int k = 0; k < 9; k++) begin
+      vv[k] = (k == 6 || k == 7) ? w[k] : 2 * w[k];
+      orv |= ones(vv[k]);
+    end
+    sh = bit_length(orv) - 15;
+    if (sh < 0) sh = 0;
+    for (int k = 0; k < 9; k++) a[k] = vv[k] >>> sh;
+    re = a[0] * a[1] - a[2] * a[3] - a[4] * a[4] - a[5] * a[5] + a[6] * a[6] + a[7] * a[7];
+    im = 2 * a[4] * a[6] + 2 * a[5] * a[7] - a[0] * a[3] - a[2] * a[1];
+    ee = a[8] * a[8];
+    u  = (a[0] + a[1]) >>> 1;
+    v  = (a[2] + a[3]) >>> 1;
+    tt = u * u + v * v;
+    m  = (re < 0 ? -re : re) > (im < 0 ? -im : im) ? (re < 0 ? -re : re) : (im < 0 ? -im : im);
+    or2 = ones(re) | ones(im);
+    sh2 = bit_length(or2) - 15;
+    if (sh2 < 0) sh2 = 0;
+    used = m > (ee >> det_shift);
+    tm   = acquire && (2 * tt >= m);
+    if (tm) begin
+      x0 = par ? neg16(u) : u;
+      y0 = par ? v : neg16(v);
+    end else begin
+      x0 = re >>> sh2;
+      y0 = im >>> sh2;
+    end
+    if (x0 >= 0) begin
+      x = 4 * x0;
+      y = 4 * y0;
+      z = 0;
+    end else begin
+      x = -4 * x0;
+      y = -4 * y0;
+      z = (y0 >= 0) ? 32768 : -32768;
+    end
+    for (int i = 0; i < 12; i++) begin
+      longint xn;
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+        z  = z + atan_tab[i];
+      end else begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+        z  = z - atan_tab[i];
+      end
+      x = xn;
+    end
+    err = sat(tm ? -((z + 4) >>> 3) : -((z + 8) >>> 4), 13);
   endfunction
 
   // One clock cycle: inputs of this cycle, state moves to the next cycle
@@ -407,7 +562,7 @@ class tr_model #(
     if (active) begin
       if (s.cent_valid) begin
         longint scaled;
-        scaled    = (longint'(s.centroid) * (1 << 15)) >>> s.cent_kp;
+        scaled    = (longint'(wrap_centroid(s.centroid)) * (1 << 15)) >>> s.cent_kp;
         kick_next = int'(clamp((emit ? 0 : kick) - scaled, KICK_MAX));
       end else if (emit) begin
         kick_next = 0;
@@ -435,86 +590,117 @@ class tr_model #(
     if (s.cma_entry) framed = 0;
     else if (slip) framed = 1;
 
-    // Loop: gain shifts in the cycle G is visible, registers one cycle later
+    // Loop: window errors, gain shifts and loop registers
     delta_next = delta;
     integ_next = integ;
     if (active) begin
-      bit     gardner;
-      longint g_inc;
-      gardner = 0;
-      g_inc   = 0;
-      for (int e = 0; e < loop_due.size(); e++) begin
-        if (loop_due[e] != cycle) continue;
-        if (!loop_scaled[e]) begin
-          int     gp;
-          int     gi;
-          longint gn;
-          gp             = (s.state == osd_pkg::LOCK_TRACK) ? s.kp : s.kp_acq;
-          gi             = (s.state == osd_pkg::LOCK_TRACK) ? s.ki : s.ki_acq;
-          gn             = loop_g[e] * (8 / P);
-          loop_prop[e]   = gn >>> gp;
-          loop_inc[e]    = (gn * 512) >>> gi;
-          loop_scaled[e] = 1;
-          loop_due[e]    = cycle + 1;
-        end else begin
-          delta_next = int'(clamp(loop_prop[e] + (integ >>> 12), DELTA_MAX));
-          gardner    = 1;
-          g_inc      = loop_inc[e];
+      bit     update;
+      longint l_inc;
+      int     nb;
+      bit     parity_old;
+      parity_old = parity;
+      update     = 0;
+      l_inc      = 0;
+      for (int e = 0; e < win_take.size(); e++) begin
+        if (win_take[e] + 20 == cycle) begin
+          bit used;
+          bit tm;
+          int err;
+          window_error(win_val[e], s.ted_det_shift,
+                       s.state == osd_pkg::LOCK_CMA || s.state == osd_pkg::LOCK_FOE, parity,
+                       used, tm, err);
+          win_err[e]  = err;
+          win_used[e] = used;
+          last_trace  = tm;
+          if (used) windows_used++;
+          if (used && tm) windows_trace++;
+        end
+        if (win_take[e] + 35 == cycle) begin
+          int  gp;
+          int  gi;
+          bit  narrow;
+          narrow      = s.state == osd_pkg::LOCK_SYNC || s.state == osd_pkg::LOCK_TRACK;
+          gp          = narrow ? s.kp : s.kp_acq;
+          gi          = narrow ? s.ki : s.ki_acq;
+          win_prop[e] = win_used[e] ? (longint'(win_err[e]) * 512) >>> gp : 0;
+          win_inc[e]  = win_used[e] ? (longint'(win_err[e]) * (longint'(1) << 21)) >>> gi : 0;
+        end
+        if (win_take[e] + 36 == cycle) begin
+          delta_next = int'(clamp(win_prop[e] + (integ >>> 12), DELTA_MAX));
+          update     = 1;
+          l_inc      = win_inc[e];
         end
       end
-      if (gardner || cent_pend) begin
-        integ_next = clamp(integ + g_inc + (cent_pend ? cinc : 0), INT_MAX);
+      if (update || cent_pend) begin
+        integ_next = clamp(integ + l_inc + (cent_pend ? cinc : 0), INT_MAX);
       end
+      begin
+        longint trk_old;
+        trk_old = trk;
+        if (s.state == osd_pkg::LOCK_TRACK) trk = integ;
+        if (s.cma_entry) begin
+          integ_next = trk_old;
+          delta_next = int'(trk_old >>> 12);
+          parity     = par_last;
+        end
+      end
+
+      // Window of the beat sums visible in this cycle
+      nb = ((s.ted_window == 0) ? 1 : s.ted_window) * 8 / P;
+      if (sum_due.size() > 0 && sum_due[0] == cycle) begin
+        longint total[9];
+        for (int k = 0; k < 9; k++) total[k] = acc[k] + sum_val[0][k];
+        if (wc >= nb - 1) begin
+          windows++;
+          if (seq == 0) begin
+            win_take.push_back(cycle);
+            win_val.push_back(total);
+            win_err.push_back(0);
+            win_used.push_back(0);
+            win_prop.push_back(0);
+            win_inc.push_back(0);
+            seq = SEQ_START + 1;
+          end
+          par_last = (total[0] + total[1]) < 0;
+          wc       = 0;
+          for (int k = 0; k < 9; k++) acc[k] = 0;
+        end else begin
+          wc++;
+          acc = total;
+        end
+      end
+      if (seq != 0) seq--;
+    end else begin
+      wc  = 0;
+      seq = 0;
+      for (int k = 0; k < 9; k++) acc[k] = 0;
     end
-    while (loop_due.size() > 0 && loop_scaled[0] && loop_due[0] == cycle) begin
-      void'(loop_due.pop_front());
-      void'(loop_g.pop_front());
-      void'(loop_prop.pop_front());
-      void'(loop_inc.pop_front());
-      void'(loop_scaled.pop_front());
+    while (sum_due.size() > 0 && sum_due[0] <= cycle) begin
+      void'(sum_due.pop_front());
+      void'(sum_val.pop_front());
+    end
+    while (win_take.size() > 0 && win_take[0] + 36 <= cycle) begin
+      void'(win_take.pop_front());
+      void'(win_val.pop_front());
+      void'(win_err.pop_front());
+      void'(win_used.pop_front());
+      void'(win_prop.pop_front());
+      void'(win_inc.pop_front());
     end
     delta = delta_next;
     integ = integ_next;
 
-    // Centroid increment, into the integrator one cycle on
+    // Centroid increment, into the integrator one cycle on, off the nearest tap
     cent_pend = active && s.cent_valid;
-    if (cent_pend) cinc = -((longint'(s.centroid) * (1 << 15)) >>> s.cent_ki);
+    if (cent_pend) cinc = -((longint'(wrap_centroid(s.centroid)) * (1 << 15)) >>> s.cent_ki);
 
-    // Detector on the beat visible in this cycle
+    // Detector sums of the beat visible in this cycle, four cycles on
     if (out_valid) begin
       if (active) begin
-        longint g;
-        g = 0;
-        for (int pol = 0; pol < 2; pol++) begin
-          for (int n = 0; n < P; n++) begin
-            int ar;
-            int ai;
-            int br;
-            int bi;
-            int hr;
-            int hi;
-            ar = out.smp_re[pol][2*n];
-            ai = out.smp_im[pol][2*n];
-            if (n == 0) begin
-              br = prev_re[pol][0];
-              bi = prev_im[pol][0];
-              hr = prev_re[pol][1];
-              hi = prev_im[pol][1];
-            end else begin
-              br = out.smp_re[pol][2*n-2];
-              bi = out.smp_im[pol][2*n-2];
-              hr = out.smp_re[pol][2*n-1];
-              hi = out.smp_im[pol][2*n-1];
-            end
-            g += longint'(br - ar) * hr + longint'(bi - ai) * hi;
-          end
-        end
-        // products at the end of this cycle, G visible four cycles on
-        loop_due.push_back(cycle + 4);
-        loop_g.push_back(g);
-        loop_prop.push_back(0);
-        loop_inc.push_back(0);
-        loop_scaled.push_back(0);
+        longint v[9];
+        beat_sums(out, v);
+        sum_due.push_back(cycle + 4);
+        sum_val.push_back(v);
       end
       for (int pol = 0; pol < 2; pol++) begin
         prev_re[pol][0] = out.smp_re[pol][NS-2];
@@ -533,11 +719,7 @@ class tr_model #(
       rot_re.delete();
       rot_im.delete();
       flight.delete();
-      loop_due.delete();
-      loop_g.delete();
-      loop_prop.delete();
-      loop_inc.delete();
-      loop_scaled.delete();
+      drop_loop();
     end
 
     // Watchdog
@@ -661,6 +843,7 @@ module tb_osd_tr;
   logic                     wd_expired;
   logic                     framed;
   logic         [NCO_W-1:0] nco_word;
+  logic                     ted_parity;
 
   osd_tr #(
       .CFG      (CFG),
@@ -682,7 +865,8 @@ module tb_osd_tr;
       .buf_error  (buf_error),
       .wd_expired (wd_expired),
       .framed     (framed),
-      .nco_word   (nco_word)
+      .nco_word   (nco_word),
+      .ted_parity (ted_parity)
   );
 
   initial clk = 1'b0;
@@ -760,6 +944,8 @@ module tb_osd_tr;
     ctx_cfg.tr_ki_acq      = 5'(s.ki_acq);
     ctx_cfg.cent_kp        = 5'(s.cent_kp);
     ctx_cfg.cent_ki        = 5'(s.cent_ki);
+    ctx_cfg.ted_window     = 6'(s.ted_window);
+    ctx_cfg.ted_det_shift  = 5'(s.ted_det_shift);
     glb_cfg                = '0;
     glb_cfg.watchdog_limit = 16'(s.wd_limit);
   endtask
@@ -787,8 +973,9 @@ module tb_osd_tr;
     check("KICK", dut.u_buf.kick_q, model.kick);
     check("DELTA", dut.u_loop.delta_q, model.delta);
     check("INTEG", dut.u_loop.integ_q, model.integ);
+    check("ted_parity", ted_parity, model.parity);
     if (buf_error) buf_errors++;
-    if (dut.u_loop.gardner && dut.u_loop.cent_pend_q && dut.u_loop.inc_q != 0) both_updates++;
+    if (dut.u_loop.update && dut.u_loop.cent_pend_q && dut.u_loop.inc_q != 0) both_updates++;
     if (tr_beat.valid && model.out_valid) begin
       item_t it;
       it = model.out;
@@ -895,14 +1082,16 @@ module tb_osd_tr;
   function automatic stim_t base_stim(osd_lock_e state);
     stim_t s;
     s          = new();
-    s.state    = state;
-    s.kp       = 6;
-    s.ki       = 12;
-    s.kp_acq   = 4;
-    s.ki_acq   = 9;
-    s.cent_kp  = 4;
-    s.cent_ki  = 9;
-    s.wd_limit = 4096;
+    s.state         = state;
+    s.kp            = 12;
+    s.ki            = 17;
+    s.kp_acq        = 11;
+    s.ki_acq        = 16;
+    s.cent_kp       = 4;
+    s.cent_ki       = 9;
+    s.ted_window    = 32;
+    s.ted_det_shift = 12;
+    s.wd_limit      = 4096;
     return s;
   endfunction
 
@@ -924,6 +1113,10 @@ module tb_osd_tr;
     int               long_gap;
     int               off_left;
     int               rst_left;
+    int               ted_window;
+    int               ted_det_shift;
+    ted_window    = 3;
+    ted_det_shift = 12;
     state    = LOCK_SYNC;
     ft       = $urandom();
     long_gap = 0;
@@ -933,6 +1126,8 @@ module tb_osd_tr;
       stim_t s;
       s = base_stim(state);
       if ($urandom_range(999) < 5) state = osd_lock_e'($urandom_range(1, 5));
+      if ($urandom_range(999) < 2) ted_window = $urandom_range(0, 12);
+      if ($urandom_range(999) < 2) ted_det_shift = $urandom_range(0, 31);
       if (off_left > 0) begin
         s.state = LOCK_OFF;
         off_left--;
@@ -961,10 +1156,12 @@ module tb_osd_tr;
       s.cfg_epoch   = $urandom_range(99) < 50;
       s.clear       = $urandom_range(999) < clear_pm;
       s.wd_limit    = wd_limit;
-      s.kp_acq      = $urandom_range(0, 8);
-      s.ki_acq      = $urandom_range(0, 14);
-      s.kp          = 6;
-      s.ki          = 12;
+      s.kp_acq      = $urandom_range(0, 14);
+      s.ki_acq      = $urandom_range(0, 20);
+      s.kp          = 12;
+      s.ki          = 17;
+      s.ted_window    = ted_window;
+      s.ted_det_shift = ted_det_shift;
       if (rst_left > 0) begin
         s.rst = 1;
         rst_left--;
@@ -996,7 +1193,7 @@ module tb_osd_tr;
     end
     while (sent < beats) begin
       stim_t s;
-      s = base_stim((sent < beats / 2) ? LOCK_SYNC : LOCK_TRACK);
+      s = base_stim((sent < beats / 2) ? LOCK_CMA : LOCK_TRACK);
       s.valid = $urandom_range(999) < 960;
       if (s.valid) begin
         source.next_beat(s.smp_re, s.smp_im);
@@ -1145,33 +1342,35 @@ module tb_osd_tr;
     run_cycle(s);
     repeat (4) run_cycle(flat_stim(LOCK_CMA, 0));
 
-    // Full scale at zero shifts, both clamps
-    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
-    expect_loop("full scale", 1 << 26, 1 << 19, 0);
-    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
-    expect_loop("to the clamp", 1 << 27, 1 << 19, 0);
-    report_and_wait(report_stim(LOCK_CMA, -2048, 0, 0), LOCK_CMA);
-    expect_loop("held at the clamp", 1 << 27, 1 << 19, 0);
+    // Half a tap at zero shifts, both clamps
+    report_and_wait(report_stim(LOCK_CMA, -32, 0, 0), LOCK_CMA);
+    expect_loop("half a tap", 1 << 20, 1 << 19, 0);
+    report_and_wait(report_stim(LOCK_CMA, -32, 0, 0), LOCK_CMA);
+    expect_loop("to the clamp", 1310720, 1 << 19, 0);
+    report_and_wait(report_stim(LOCK_CMA, -2080, 0, 0), LOCK_CMA);
+    expect_loop("held at the clamp, 32.5 taps", 1310720, 1 << 19, 0);
 
-    // Opposite sign, separate shifts, floor rounding
-    report_and_wait(report_stim(LOCK_CMA, 2047, 3, 5), LOCK_CMA);
-    expect_loop("opposite sign", (1 << 27) - 2096128, -(1 << 19), 0);
+    // Opposite sign, separate shifts, floor rounding, whole taps dropped
+    report_and_wait(report_stim(LOCK_CMA, 31, 3, 5), LOCK_CMA);
+    expect_loop("opposite sign", 1310720 - 31744, (1 << 19) - 126976, 0);
     report_and_wait(report_stim(LOCK_CMA, -1, 31, 31), LOCK_CMA);
-    expect_loop("floor of -1", (1 << 27) - 2096127, -(1 << 19) + 1, 0);
+    expect_loop("floor of -1", 1310720 - 31743, (1 << 19) - 126975, 0);
+    report_and_wait(report_stim(LOCK_CMA, -640, 0, 0), LOCK_CMA);
+    expect_loop("ten whole taps", 1310720 - 31743, (1 << 19) - 126975, 0);
 
-    // CMA entry leaves both paths alone
+    // A CMA entry restarts the integrator from TRACK, the report lands after it
     s           = report_stim(LOCK_CMA, 5, 20, 10);
     s.cma_entry = 1;
     report_and_wait(s, LOCK_CMA);
-    expect_loop("with cma_entry", (1 << 27) - 2096287, -(1 << 19) + 1, 0);
+    expect_loop("with cma_entry", -160, (1 << 19) - 126975, 0);
 
     // An idle cycle after the report loses the increment, not the kick
-    report_and_wait(report_stim(LOCK_CMA, -640, 31, 0), LOCK_OFF);
-    expect_loop("idle after report", (1 << 27) - 2096287, -(1 << 19) + 2, 0);
+    report_and_wait(report_stim(LOCK_CMA, -20, 31, 0), LOCK_OFF);
+    expect_loop("idle after report", -160, (1 << 19) - 126974, 0);
 
     // A report in an idle cycle is ignored
-    report_and_wait(report_stim(LOCK_OFF, 100, 0, 0), LOCK_CMA);
-    expect_loop("report while off", (1 << 27) - 2096287, -(1 << 19) + 2, 0);
+    report_and_wait(report_stim(LOCK_OFF, 10, 0, 0), LOCK_CMA);
+    expect_loop("report while off", -160, (1 << 19) - 126974, 0);
 
     // A clear wins over a report
     s       = report_stim(LOCK_CMA, 100, 0, 0);
@@ -1179,13 +1378,15 @@ module tb_osd_tr;
     report_and_wait(s, LOCK_CMA);
     expect_loop("report with clear", 0, 0, 0);
 
-    // A quarter-sample kick and one unit of DELTA, then beats
-    report_and_wait(report_stim(LOCK_CMA, -64, 2, 9), LOCK_CMA);
-    expect_loop("one sample early", 4096, 1 << 19, 0);
+    // A quarter-sample kick and one unit of DELTA, then beats. Flat samples
+    // give a zero determinant, so the window is not used and DELTA takes
+    // the integrator alone at the first loop update.
+    report_and_wait(report_stim(LOCK_CMA, -16, 0, 7), LOCK_CMA);
+    expect_loop("quarter tap early", 4096, 1 << 19, 0);
     for (int c = 0; c < 40 && dut.u_buf.mu_q == 0; c++) run_cycle(flat_stim(LOCK_CMA, 1));
     check("MU after the kick", dut.u_buf.mu_q, 1 << 19);
     check("KICK taken", dut.u_buf.kick_q, 0);
-    for (int c = 0; c < 60 && dut.u_loop.delta_q == 0; c++) run_cycle(flat_stim(LOCK_CMA, 1));
+    for (int c = 0; c < 400 && dut.u_loop.delta_q == 0; c++) run_cycle(flat_stim(LOCK_CMA, 1));
     check("DELTA from the integrator", dut.u_loop.delta_q, 1);
     repeat (40) run_cycle(flat_stim(LOCK_CMA, 1));
     expect_loop("after beats", 4096, 0, 1);
@@ -1226,8 +1427,11 @@ module tb_osd_tr;
       run_cycle(s);
       history.push_back(track_err);
       if (track_err > worst || -track_err > worst) worst = (track_err > 0) ? track_err : -track_err;
-      if (c > 3 * cycles / 4 && (track_err > worst_late || -track_err > worst_late)) begin
-        worst_late = (track_err > 0) ? track_err : -track_err;
+      // The centroid counts only the part off the nearest whole tap
+      if (c > 3 * cycles / 4) begin
+        real off;
+        off = track_err - $floor(track_err + 0.5);
+        if (off > worst_late || -off > worst_late) worst_late = (off > 0) ? off : -off;
       end
     end
     cent_track = 0;
@@ -1238,7 +1442,7 @@ module tb_osd_tr;
     if ((held - expected) / expected > 0.05 || (expected - held) / expected > 0.05) begin
       $fatal(1, "centroid reports did not teach the integrator the clock offset");
     end
-    if (worst_late > 1.0) $fatal(1, "timing error above one sample after convergence");
+    if (worst_late > 0.25) $fatal(1, "timing error off a whole sample after convergence");
   endtask
 
   // The integrator must hold the clock offset, -ppm * 2^21 / 10^6 per sample
@@ -1294,7 +1498,8 @@ module tb_osd_tr;
              model.emits, framed_beats, model.wd_rises);
     if (framed_beats == 0) $fatal(1, "no framed beat in phase 1");
     if (model.wd_rises == 0) $fatal(1, "watchdog never expired in phase 1");
-    $display("  Gardner and centroid increments in one cycle %0d", both_updates);
+    $display("  windows %0d, used %0d, trace mode %0d, loop and centroid increments in one cycle %0d",
+             model.windows, model.windows_used, model.windows_trace, both_updates);
     if (both_updates == 0) $fatal(1, "no cycle with both integrator increments in phase 1");
 
     // Clear and reset in mid-traffic
@@ -1303,7 +1508,7 @@ module tb_osd_tr;
 
     // Long runs of P symbols without gaps and large centroid reports
     $display("phase 3: overflow");
-    random_phase(6000, 1000, 0, 0, 0, 0, 0, 4096, 1000, 1000, 2047, 0);
+    random_phase(6000, 1000, 0, 0, 0, 0, 0, 4096, 1000, 16, 31, 0);
     $display("  overflows %0d, buf_error pulses %0d", model.overflows, buf_errors);
     if (buf_errors == 0) $fatal(1, "no buffer overflow in phase 3");
 
@@ -1351,10 +1556,13 @@ module tb_osd_tr;
     $display("phase 8: centroid paths, directed");
     centroid_directed();
 
-    $display("phase 9: clock offset learned from centroid reports alone, +100 ppm");
-    centroid_learning(100.0);
-    $display("phase 9: clock offset learned from centroid reports alone, -100 ppm");
-    centroid_learning(-100.0);
+    // The centroid counts only the part off the nearest whole tap, so alone
+    // it pulls in an offset whose lag stays below half a tap, and the
+    // detector learns the specified 100 ppm (phases 5 and 6).
+    $display("phase 9: clock offset learned from centroid reports alone, +20 ppm");
+    centroid_learning(20.0);
+    $display("phase 9: clock offset learned from centroid reports alone, -20 ppm");
+    centroid_learning(-20.0);
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("cycles %0d, beats compared %0d", cycle, beats_seen);
