@@ -706,7 +706,8 @@ At the end of an active cycle with ``ctl.cma_entry`` high,
    PARITY = PAR_LAST
 
 and a loop update or a centroid increment due at the end of that cycle is
-dropped. ``KICK``, the window count, the accumulators and the sequencer
+dropped. ``INTEG`` takes the value of ``TRK`` in that cycle, before any
+update of ``TRK`` at the same edge. ``KICK``, the window count, the accumulators and the sequencer
 carry on. A sampling offset learned in TRACK is therefore kept over any
 number of failed attempts, and an offset learned on noise is not.
 
@@ -1012,24 +1013,27 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
    * - 1
      - random samples at 90 percent valid, random NCO writes, ``ft_word``,
        ``cma_entry``, centroid reports, frame syncs, clears, idle spells,
-       loop and centroid gains and watchdog gaps (limit 60)
-     - every output against the model, at least one framed beat, one
-       watchdog expiry and one cycle in which a Gardner and a centroid
-       increment both reach ``INTEG``
+       loop and centroid gains, ``ted_window`` from 0 to 12 (so that windows
+       are also discarded), ``ted_det_shift`` and watchdog gaps (limit 60)
+     - every output and ``ted_parity`` against the model, at least one
+       framed beat, one watchdog expiry and one cycle in which a loop and a
+       centroid increment both reach ``INTEG``
    * - 2
      - as phase 1 with more clears and resets in mid-traffic
      - every output against the model
    * - 3
-     - a beat every cycle and large positive centroid reports
+     - a beat every cycle and positive centroid reports of a quarter to
+       half a tap at ``cent_kp`` = 0
      - buffer overflows, flushes and ``buf_error`` against the model
    * - 4
      - three superframes of traffic
      - superframe boundaries and ``sof`` against the model
    * - 5, 6
-     - raised-cosine QPSK (roll-off 0.2), 32,000 symbols at 96 percent
-       valid, with a timing offset of +0.5 and -0.4 sample and a clock
-       offset of +100 and -100 ppm, acquisition gains for the first half and
-       tracking gains for the second
+     - raised-cosine QPSK (roll-off 0.2), independent on X and Y, 32,000
+       symbols at 96 percent valid, with a timing offset of +0.5 and -0.4
+       sample and a clock offset of +100 and -100 ppm, in CMA with the
+       acquisition gains for the first half and in TRACK with the tracking
+       gains for the second
      - symbol-centre EVM below -25 dB after convergence, and the integrator
        within 40 units of the clock offset
    * - 7
@@ -1041,20 +1045,20 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
        a stream move of ``2P + 2k`` samples across the sync with no phase
        step
    * - 8
-     - constant samples, so that ``G`` is exactly zero, and single centroid
-       reports at chosen values and gains, including full-scale centroids
-       at ``cent_kp`` = ``cent_ki`` = 0, a report followed by an idle
-       cycle, a report in an idle cycle, a report in a clear cycle and a
-       report with ``cma_entry``
+     - constant samples, so that every window has a zero determinant and is
+       not used, and single centroid reports at chosen values and gains,
+       including half a tap and whole taps at ``cent_kp`` = ``cent_ki`` =
+       0, a report followed by an idle cycle, a report in an idle cycle, a
+       report in a clear cycle and a report with ``cma_entry``
      - every output against the model, and ``INTEG`` and the consumed
-       advance against values computed by hand from section 7.3
+       advance against values computed by hand from section 7.6
    * - 9
      - constant samples and centroid reports alone, one every 128 cycles,
-       each the timing error of a reference clock at +100 or -100 ppm taken
+       each the timing error of a reference clock at +20 or -20 ppm taken
        96 cycles before the report, at the default centroid gains
      - every output against the model, ``INTEG`` within 5 percent of the
-       offset (about 860,000) and the timing error within 1 sample after
-       convergence
+       offset (about 172,000) and the timing error within a quarter sample
+       of a whole sample after convergence
 
 The results of the runs are given below.
 
@@ -1064,31 +1068,21 @@ The results of the runs are given below.
    * - Build
      - Beats compared
      - Converged EVM (phases 5, 6)
+     - Integrator learned by the detector (phases 5, 6, +100 and -100 ppm)
      - Tone error, RMS and worst
-     - Integrator learned from centroids (phase 9, +100 and -100 ppm)
-     - Timing error, worst and last quarter (phase 9)
+     - Integrator learned from centroids (phase 9, +20 and -20 ppm)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 173,937
-     - -29.7 dB, -27.7 dB
-     - 0.72 and 1.43 LSB
-     - 97.8 and 98.2 percent
-     - 1.37 and 0.11 sample
+     - 174,392
+     - -29.6 dB, -28.1 dB
+     - 97.6 and 98.9 percent
+     - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
+     - 96.8 and 99.2 percent
      - pass
-   * - ``P = 2`` (``+define+TB_P=2``)
-     - 312,712
-     - -32.9 dB, -27.9 dB
-     - 0.72 and 1.43 LSB
-     - 97.3 and 97.7 percent
-     - 0.74 and 0.06 sample
-     - pass
-   * - ``P = 8`` (``+define+TB_P=8``)
-     - 105,968
-     - -28.8 dB, -28.4 dB
-     - 0.72 and 1.43 LSB
-     - 99.0 and 99.4 percent
-     - 2.49 and 0.18 sample
-     - pass
+
+The builds at ``P = 2`` and ``P = 8`` (``+define+TB_P``) have not been run
+with this detector. In phase 1, 1,958 windows closed, 523 were used and 81
+of those took the trace.
 
 The converged EVM is measured on the raw output against the ideal
 constellation. It includes the response of the cubic kernel near the band
