@@ -3,7 +3,8 @@
 // =============================================================================
 
 module osd_tr_det #(
-    parameter int unsigned ACC_W = 32
+    parameter int unsigned ACC_W  = 32,
+    parameter int unsigned MANT_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,6 @@ module osd_tr_det #(
     output logic signed [MANT_W-1:0] vec_im
 );
 
-  localparam int unsigned MANT_W = 16;
   localparam int unsigned V_W = ACC_W + 1;
   localparam int unsigned PROD_W = 2 * MANT_W;
   localparam int unsigned DET_W = PROD_W + 2;

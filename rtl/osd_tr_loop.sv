@@ -97,7 +97,8 @@ module osd_tr_loop
   logic signed [MANT_W-1:0] vec_im;
 
   osd_tr_det #(
-      .ACC_W(ACC_W)
+      .ACC_W (ACC_W),
+      .MANT_W(MANT_W)
   ) u_det (
       .clk          (clk),
       .rst_n        (rst_n),
