@@ -419,10 +419,10 @@ module tb_osd_regs;
 
   task automatic check_outputs();
     osd_ctx_cfg_t expected;
-    bit [31:0]    w [12];
+    bit [31:0]    w [13];
     repeat (2) @(negedge clk);
     for (int c = 0; c < NCTX; c++) begin
-      for (int n = 0; n < 12; n++) w[n] = model.active[model.ctx_base(c)+4*n];
+      for (int n = 0; n < 13; n++) w[n] = model.active[model.ctx_base(c)+4*n];
       expected                 = '0;
       expected.enable          = w[0][0];
       expected.mod16           = w[0][1];
@@ -449,6 +449,8 @@ module tb_osd_regs;
       expected.rde_updates     = w[10][11:0];
       expected.dd_updates      = w[10][27:16];
       expected.sync_thresh     = w[11][6:0];
+      expected.ted_window      = w[12][5:0];
+      expected.ted_det_shift   = w[12][12:8];
       if (ctx_cfg[c] !== expected)
         fail($sformatf("ctx_cfg[%0d] %p expected %p", c, ctx_cfg[c], expected));
       if (cfg_epoch[c] !== model.epoch[c]) fail($sformatf("cfg_epoch[%0d]", c));
