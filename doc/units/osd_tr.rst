@@ -984,8 +984,9 @@ The unit checks the following properties with concurrent assertions.
   loop update, a CMA entry or a clear.
 * ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
   stays below 19.
-* A window is taken only with ``SEQ`` at zero, and a loop update follows
-  every taken window by 35 cycles unless the unit was inactive in between.
+* A window is taken only with ``SEQ`` at zero, and the loop update of a
+  taken window is made at the end of cycle ``w + 35`` unless the unit was
+  inactive in between.
 * The aligned values and ``X0``, ``Y0`` lie within 16 bits signed.
 * A pending centroid increment follows an accepted report by one cycle.
 * Consecutive output beats have ``beat_idx`` increasing by one modulo
