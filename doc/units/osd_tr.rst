@@ -1080,10 +1080,23 @@ The results of the runs are given below.
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 96.8 and 99.2 percent
      - pass
+   * - ``P = 2`` (``+define+TB_P=2``)
+     - 312,826
+     - -34.0 dB, -30.2 dB
+     - 97.5 and 98.8 percent
+     - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
+     - 96.2 and 98.5 percent
+     - pass
+   * - ``P = 8`` (``+define+TB_P=8``)
+     - 106,908
+     - -28.2 dB, -27.6 dB
+     - 97.7 and 99.4 percent
+     - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
+     - 98.2 and 100.5 percent
+     - pass
 
-The builds at ``P = 2`` and ``P = 8`` (``+define+TB_P``) have not been run
-with this detector. In phase 1, 1,958 windows closed, 523 were used and 81
-of those took the trace.
+In phase 1 at ``P = 4``, 1,958 windows closed, 523 were used and 81 of
+those took the trace.
 
 The converged EVM is measured on the raw output against the ideal
 constellation. It includes the response of the cubic kernel near the band
