@@ -185,6 +185,8 @@ package osd_pkg;
     logic [4:0]  step_cma_16qam;   // 16QAM engine and tracker steps 2^-k
     logic [4:0]  step_dd_16qam;
     logic [4:0]  trk_step_16qam;
+    logic [5:0]  ted_window;       // timing detector window, units of 8 symbols
+    logic [4:0]  ted_det_shift;    // window dropped below 2^-k of the energy squared
   } osd_ctx_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -56,10 +56,10 @@ module osd_regs
   localparam logic [4:0] STEP_CMA_RESET = 5'd6;
   localparam logic [4:0] STEP_RDE_RESET = 5'd6;
   localparam logic [4:0] STEP_DD_RESET = 5'd7;
-  localparam logic [4:0] TR_KP_RESET = 5'd6;
-  localparam logic [4:0] TR_KI_RESET = 5'd12;
-  localparam logic [4:0] TR_KP_ACQ_RESET = 5'd4;
-  localparam logic [4:0] TR_KI_ACQ_RESET = 5'd9;
+  localparam logic [4:0] TR_KP_RESET = 5'd12;
+  localparam logic [4:0] TR_KI_RESET = 5'd17;
+  localparam logic [4:0] TR_KP_ACQ_RESET = 5'd11;
+  localparam logic [4:0] TR_KI_ACQ_RESET = 5'd16;
   localparam logic [4:0] CENT_KP_RESET = 5'd4;
   localparam logic [4:0] CENT_KI_RESET = 5'd9;
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
@@ -83,6 +83,8 @@ module osd_regs
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
   localparam logic [11:0] DD_UPDATES_RESET = 12'd200;
   localparam logic [6:0] SYNC_THRESH_RESET = 7'd48;
+  localparam logic [5:0] TED_WINDOW_RESET = 6'd32;
+  localparam logic [4:0] TED_DET_SHIFT_RESET = 5'd12;
 
   // Global controls
   localparam logic [4:0] CAP_RESET = 5'd8;
@@ -110,6 +112,7 @@ module osd_regs
   localparam int unsigned CTX_CMA_UPDATES = 9;
   localparam int unsigned CTX_SYNC_UPDATES = 10;
   localparam int unsigned CTX_SYNC_THRESH = 11;
+  localparam int unsigned CTX_TED = 12;
   localparam int unsigned CTX_STEPS_16QAM = 13;
   localparam int unsigned CTX_STATE = 16;
   localparam int unsigned CTX_NCO_WORD = 17;
@@ -138,6 +141,7 @@ module osd_regs
   localparam int unsigned GLB_IRQ_STATUS = 16;
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_MASK = '{
+      CTX_TED: 32'h0000_1F3F,
       CTX_STEPS_16QAM: 32'h1F1F_001F,
       CTX_SYNC_THRESH: 32'h0000_007F,
       CTX_SYNC_UPDATES: 32'h0FFF_0FFF,
@@ -155,6 +159,7 @@ module osd_regs
   };
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_RESET = '{
+      CTX_TED: {19'h0, TED_DET_SHIFT_RESET, 2'h0, TED_WINDOW_RESET},
       CTX_STEPS_16QAM: {
         3'h0, TRK_STEP_16QAM_RESET, 3'h0, STEP_DD_16QAM_RESET, 11'h0, STEP_CMA_16QAM_RESET
       },
@@ -308,7 +313,7 @@ module osd_regs
         case (int'(word))
           CTX_APPLY: rd_data = {31'h0, apply_q[c]};
           CTX_CTRL, CTX_STEPS, CTX_TR_GAINS, CTX_LOOP_GAINS, CTX_CPR, CTX_LLR, CTX_SNR_THRESH,
-          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH,
+          CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH, CTX_TED,
           CTX_STEPS_16QAM: begin
             rd_data = ctx_shadow[c][word[3:0]];
             refused = apply_q[c];
@@ -448,30 +453,32 @@ module osd_regs
     end
 
     always_comb begin
-      ctx_cfg[c]             = '0;
-      ctx_cfg[c].enable      = ctx_active[c][CTX_CTRL][0];
-      ctx_cfg[c].mod16       = ctx_active[c][CTX_CTRL][1];
-      ctx_cfg[c].step_cma    = ctx_active[c][CTX_STEPS][4:0];
-      ctx_cfg[c].step_rde    = ctx_active[c][CTX_STEPS][12:8];
-      ctx_cfg[c].step_dd     = ctx_active[c][CTX_STEPS][20:16];
-      ctx_cfg[c].tr_kp       = ctx_active[c][CTX_TR_GAINS][4:0];
-      ctx_cfg[c].tr_ki       = ctx_active[c][CTX_TR_GAINS][12:8];
-      ctx_cfg[c].tr_kp_acq   = ctx_active[c][CTX_TR_GAINS][20:16];
-      ctx_cfg[c].tr_ki_acq   = ctx_active[c][CTX_TR_GAINS][28:24];
-      ctx_cfg[c].cent_kp     = ctx_active[c][CTX_LOOP_GAINS][4:0];
-      ctx_cfg[c].cent_ki     = ctx_active[c][CTX_LOOP_GAINS][28:24];
-      ctx_cfg[c].trk_step    = ctx_active[c][CTX_LOOP_GAINS][12:8];
-      ctx_cfg[c].ft_gain     = ctx_active[c][CTX_LOOP_GAINS][20:16];
-      ctx_cfg[c].cpr_window  = ctx_active[c][CTX_CPR][5:0];
-      ctx_cfg[c].slip_pilots = ctx_active[c][CTX_CPR][11:8];
-      ctx_cfg[c].miss_limit  = ctx_active[c][CTX_CPR][19:16];
-      ctx_cfg[c].hdr_thresh  = ctx_active[c][CTX_LLR][15:8];
-      ctx_cfg[c].snr_thresh  = ctx_active[c][CTX_SNR_THRESH][15:0];
-      ctx_cfg[c].cma_thresh  = ctx_active[c][CTX_CMA_THRESH][15:0];
-      ctx_cfg[c].cma_updates = ctx_active[c][CTX_CMA_UPDATES][11:0];
-      ctx_cfg[c].rde_updates = ctx_active[c][CTX_SYNC_UPDATES][11:0];
-      ctx_cfg[c].dd_updates  = ctx_active[c][CTX_SYNC_UPDATES][27:16];
-      ctx_cfg[c].sync_thresh = ctx_active[c][CTX_SYNC_THRESH][6:0];
+      ctx_cfg[c]               = '0;
+      ctx_cfg[c].enable        = ctx_active[c][CTX_CTRL][0];
+      ctx_cfg[c].mod16         = ctx_active[c][CTX_CTRL][1];
+      ctx_cfg[c].step_cma      = ctx_active[c][CTX_STEPS][4:0];
+      ctx_cfg[c].step_rde      = ctx_active[c][CTX_STEPS][12:8];
+      ctx_cfg[c].step_dd       = ctx_active[c][CTX_STEPS][20:16];
+      ctx_cfg[c].tr_kp         = ctx_active[c][CTX_TR_GAINS][4:0];
+      ctx_cfg[c].tr_ki         = ctx_active[c][CTX_TR_GAINS][12:8];
+      ctx_cfg[c].tr_kp_acq     = ctx_active[c][CTX_TR_GAINS][20:16];
+      ctx_cfg[c].tr_ki_acq     = ctx_active[c][CTX_TR_GAINS][28:24];
+      ctx_cfg[c].cent_kp       = ctx_active[c][CTX_LOOP_GAINS][4:0];
+      ctx_cfg[c].cent_ki       = ctx_active[c][CTX_LOOP_GAINS][28:24];
+      ctx_cfg[c].trk_step      = ctx_active[c][CTX_LOOP_GAINS][12:8];
+      ctx_cfg[c].ft_gain       = ctx_active[c][CTX_LOOP_GAINS][20:16];
+      ctx_cfg[c].cpr_window    = ctx_active[c][CTX_CPR][5:0];
+      ctx_cfg[c].slip_pilots   = ctx_active[c][CTX_CPR][11:8];
+      ctx_cfg[c].miss_limit    = ctx_active[c][CTX_CPR][19:16];
+      ctx_cfg[c].hdr_thresh    = ctx_active[c][CTX_LLR][15:8];
+      ctx_cfg[c].snr_thresh    = ctx_active[c][CTX_SNR_THRESH][15:0];
+      ctx_cfg[c].cma_thresh    = ctx_active[c][CTX_CMA_THRESH][15:0];
+      ctx_cfg[c].cma_updates   = ctx_active[c][CTX_CMA_UPDATES][11:0];
+      ctx_cfg[c].rde_updates   = ctx_active[c][CTX_SYNC_UPDATES][11:0];
+      ctx_cfg[c].dd_updates    = ctx_active[c][CTX_SYNC_UPDATES][27:16];
+      ctx_cfg[c].sync_thresh   = ctx_active[c][CTX_SYNC_THRESH][6:0];
+      ctx_cfg[c].ted_window    = ctx_active[c][CTX_TED][5:0];
+      ctx_cfg[c].ted_det_shift = ctx_active[c][CTX_TED][12:8];
 
       // Steps of 16QAM contexts
       begin

@@ -25,6 +25,7 @@ module osd_upd
     input osd_sched_t                 sched,
     /* verilator lint_on UNUSEDSIGNAL */
     input osd_cmd_t     [CFG.nsc-1:0] cmd,
+    input logic         [CFG.nsc-1:0] ted_parity,
 
     // Lanes
     input  win_t        [CFG.nsc-1:0] win,
@@ -255,13 +256,13 @@ module osd_upd
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  logic                           rot_vld_q [1:4];
-  logic  [  CTX_W-1:0]            rot_ctx_q [1:4];
-  logic  [  NCO_W-1:0]            rot_word_q[1:4];
-  logic  [       15:0]            rot_dw_q;
-  logic  [  NTAPS-1:0][      7:0] rot_idx_q;
-  taps_t                          rot_taps;
-  logic  [MAX_NSC-1:0]            rot_done;
+  logic                     rot_vld_q [1:4];
+  logic  [  CTX_W-1:0]      rot_ctx_q [1:4];
+  logic  [  NCO_W-1:0]      rot_word_q[1:4];
+  logic  [       15:0]      rot_dw_q;
+  logic  [  NTAPS-1:0][7:0] rot_idx_q;
+  taps_t                    rot_taps;
+  logic  [MAX_NSC-1:0]      rot_done;
 
   for (genvar c = 0; c < MAX_NSC; c++) begin : g_exec
     assign rot_busy[c]  = (rot_vld_q[1] & (rot_ctx_q[1] == CTX_W'(c)))
@@ -368,6 +369,7 @@ module osd_upd
           .CFG(CFG)
       ) u_cmd (
           .init     (pend_q[c].init),
+          .odd      (ted_parity[c]),
           .orth     (pend_q[c].orth),
           .shift_row(pend_q[c].shift_row),
           .taps     (tap_q),

@@ -452,6 +452,8 @@ module tb_osd_regs;
       expected.rde_updates     = w[10][11:0];
       expected.dd_updates      = w[10][27:16];
       expected.sync_thresh     = w[11][6:0];
+      expected.ted_window      = w[12][5:0];
+      expected.ted_det_shift   = w[12][12:8];
       expected.step_cma_16qam  = w[13][4:0];
       expected.step_dd_16qam   = w[13][20:16];
       expected.trk_step_16qam  = w[13][28:24];
