@@ -37,6 +37,8 @@ module osd_ram_1r1w
   // ---------------------------------------------------------------------------
   // Register-file macros side by side
   // ---------------------------------------------------------------------------
+  // Enables and mask bits of the macros are active high, as their Liberty
+  // views name the write states. The mask is held at ones.
   if (USE_MACRO) begin : g_macro
 `ifdef OSD_RAM_MACRO
     localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
