@@ -147,3 +147,4 @@ ci:
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include syn/synth.mk
+include syn/pnr.mk

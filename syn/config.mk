@@ -8,12 +8,19 @@ OSD_ROOT                := $(abspath $(SYN_CONFIG_DIR)/..)
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
+# PNR_PIECE names the module laid out. A unit with lane structs in its ports
+# is built through its wrapper syn/<unit>_pnr.sv, which fixes the types.
+PNR_PIECE               ?= osd_top
+PNR_WRAPPER             := $(wildcard $(OSD_ROOT)/syn/$(PNR_PIECE)_pnr.sv)
+
 export PLATFORM          = asap7
-export DESIGN_NAME       = osd_top
+export DESIGN_NAME       = $(if $(PNR_WRAPPER),$(PNR_PIECE)_pnr,$(PNR_PIECE))
 export DESIGN_NICKNAME  ?= osd
 
-export VERILOG_FILES     = $(addprefix $(OSD_ROOT)/,$(shell cat $(OSD_ROOT)/rtl/osd.f))
+export VERILOG_FILES     = $(addprefix $(OSD_ROOT)/,$(shell cat $(OSD_ROOT)/rtl/osd.f)) \
+                           $(PNR_WRAPPER)
 export VERILOG_INCLUDE_DIRS = $(OSD_ROOT)/rtl
+export VERILOG_DEFINES   = -D OSD_RAM_MACRO
 export SDC_FILE          = $(OSD_ROOT)/syn/constraint.sdc
 
 # osd_cfg_t is five packed 32-bit fields: nsc, p, ntaps, slot_cycles, lead.
@@ -41,10 +48,11 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-# RAMs over 4,096 bits are fakeram or fakeregfile macros of the platform,
-# named here with ADDITIONAL_LEFS and ADDITIONAL_LIBS when the RTL has one.
-export ADDITIONAL_LEFS  ?=
-export ADDITIONAL_LIBS  ?=
+# RAMs over 4,096 bits are register-file macros of the platform behind
+# osd_ram_1r1w. The unused ones are left out of the layout by the flow.
+PNR_MACROS              ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
@@ -53,3 +61,19 @@ export GDS_ALLOW_EMPTY   = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Hold repair
+# -----------------------------------------------------------------------------
+# The margin (ps) covers the change from estimated to extracted parasitics
+# at the fast corner, where hold is not repaired again after routing.
+export HOLD_SLACK_MARGIN = 10
+export PNR_HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL       = $(OSD_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OSD_ROOT)/syn/pnr_hold.tcl
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Routed nets, cells and the slack of each corner, read by pnr_report.py
+export POST_FINAL_REPORT_TCL = $(OSD_ROOT)/syn/pnr_corners.tcl
