@@ -2,10 +2,10 @@
 # pnr_hold.tcl : hold repair with a larger buffer budget
 # =============================================================================
 
-# Port paths are timed against the ideal clock, while the flops that take
-# them see the whole clock insertion delay. Each registered input then needs
-# hold buffers, more than the flow's default budget of 20% of the instances
-# in a unit whose inputs go straight to flops.
+# Short flop-to-flop paths need buffers for the 50 ps hold uncertainty, and
+# paths from input ports for the whole clock insertion delay, because ports
+# are timed against the ideal clock. Together they take more than the
+# flow's default budget of 20% of the instances.
 if {[info procs repair_timing_helper_flow] eq ""} {
   rename repair_timing_helper repair_timing_helper_flow
   proc repair_timing_helper {args} {
