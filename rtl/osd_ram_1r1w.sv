@@ -51,7 +51,10 @@ module osd_ram_1r1w
     end
 
     logic [SLICES*MACRO_W-1:0] wr_wide;
+    // Columns above WIDTH in the last macro are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [SLICES*MACRO_W-1:0] rd_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [  MACRO_ADDR_W-1:0] wr_addr_m;
     logic [  MACRO_ADDR_W-1:0] rd_addr_m;
 
