@@ -392,3 +392,224 @@ of its slices alone (70,000 cells) is above the limit too.
 above the limit as well.
 ``osd_demap`` at 92,000 cells is also above the limit at full size, while
 ``osd_ctx`` and ``osd_regs`` fit in one layout run together.
+
+7 Layout
+========
+
+``make pnr`` lays the design out with the OpenROAD flow scripts on ASAP7
+from ``syn/config.mk`` and ``syn/constraint.sdc``, at the layout size of
+one subcarrier, P = 2, 7 taps, 16 slot cycles and lead 4. Timing is
+signed off after extraction at two corners, WC (SS, 0.63 V, 100 C) and
+BC (FF, 0.77 V, 25 C), with the constraints of section 2. The whole
+block at this size is far above 40,000 cells (``osd_mimo`` alone is
+192,782), so it is laid out piece by piece from the same configuration
+and constraints.
+
+A piece is one module named by ``PNR_PIECE``. A unit whose ports carry
+lane structs is laid out through ``syn/<unit>_pnr.sv``, which fixes the
+struct types for the layout size. ``osd_ctx``, ``osd_regs`` and
+``osd_mimo_slice`` take only ``CFG`` and are laid out directly. The
+pieces of ``make pnr`` are listed below.
+
+.. list-table:: Layout pieces
+   :header-rows: 1
+
+   * - Piece
+     - Module laid out
+     - Wrapper
+   * - ``osd_regs``
+     - ``osd_regs``
+     - none
+   * - ``osd_ctx``
+     - ``osd_ctx``
+     - none
+   * - ``osd_demap``
+     - ``osd_demap``
+     - ``syn/osd_demap_pnr.sv``
+   * - ``osd_tr_interp``
+     - ``osd_tr_interp``
+     - ``syn/osd_tr_interp_pnr.sv``
+   * - ``osd_mimo_slice``
+     - one slice of ``osd_mimo``
+     - none
+
+7.1 Flow settings
+-----------------
+
+The settings that differ from the platform defaults are listed below.
+
+.. list-table:: Flow settings
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 40 %, 0.60
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+   * - Hold buffer budget (``PNR_HOLD_BUFFER_PERCENT``)
+     - 100 % of the instances
+   * - ``SYNTH_HIERARCHICAL``, ``SYNTH_ARGS``
+     - 1, ``-noabc``
+   * - ``VERILOG_DEFINES``
+     - ``-D OSD_RAM_MACRO``
+
+Hold is repaired against two demands. The clock uncertainty of 50 ps
+applies to hold as well, so a flop-to-flop path faster than that at BC
+needs buffers (154 flop inputs of ``osd_ctx`` before clock tree synthesis,
+none with the hold uncertainty set to zero). Port paths are timed against
+the ideal clock, while the flops that take them see the whole clock
+insertion delay (68 ps at BC and 132 ps at WC on the worst paths of
+``osd_ctx``), so every registered input needs buffers as well. Together
+these exceed the flow's default budget of 20 % of the instances in
+``osd_ctx``, and ``syn/pnr_hold.tcl`` raises it. The hold margin covers
+the change from estimated to extracted parasitics at BC, where hold is
+not repaired again after detailed routing. Without the margin
+``osd_regs`` ended at -3.2 ps of hold slack at BC.
+
+7.2 Register files
+------------------
+
+``osd_ram_1r1w`` maps a RAM over 4,096 bits to the platform's 1R1W
+register files when ``OSD_RAM_MACRO`` is defined. The depth picks the
+macro and the width is split across macros side by side, as listed below.
+Write enable, read enable and every mask bit are active high. Their
+simulation models are in ``dv/macro`` and are tested through the wrapper
+by ``make unit-osd_ram_1r1w``.
+
+.. list-table:: Register files per RAM
+   :header-rows: 1
+
+   * - RAM
+     - Build
+     - Words x bits
+     - Macro
+     - Macros
+   * - capture, ``osd_upd_cap``
+     - layout (7 taps)
+     - 80 x 560
+     - ``fakeregfile_128x64``
+     - 9
+   * - capture, ``osd_upd_cap``
+     - default (11 taps)
+     - 80 x 880
+     - ``fakeregfile_128x64``
+     - 14
+   * - periodogram, ``osd_acq_foe``
+     - P = 2
+     - 128 x 62
+     - ``fakeregfile_128x64``
+     - 1
+   * - periodogram, ``osd_acq_foe``
+     - P = 4
+     - 64 x 124
+     - ``fakeregfile_64x64``
+     - 2
+   * - periodogram, ``osd_acq_foe``
+     - P = 8
+     - 32 x 248
+     - ``fakeregfile_32x46``
+     - 6
+
+7.3 Results
+-----------
+
+Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>``
+on three cores under a 7 GB limit on virtual memory, and read with
+``scripts/pnr_report.py``. Cells are the placed standard cells without
+fill and tap cells, area is their area in square micrometres, and a net
+counts as routed when it has wires. Slack is the worst over every
+endpoint after extraction, in picoseconds. Run time is the sum of the
+flow's steps and memory the peak of any one step. The results are listed
+below.
+
+.. list-table:: Layout results at 2,500 ps
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area
+     - Nets routed
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Run time, peak memory
+   * - ``osd_ctx``
+     - 4,089
+     - 475
+     - 4,661 of 4,661
+     - 0
+     - +882.5
+     - +39.8
+     - +1,195.9
+     - +6.6
+     - 30.9 min, 4,339 MB
+   * - ``osd_regs``
+     - 4,775
+     - 579
+     - 5,518 of 5,518
+     - 0
+     - +699.6
+     - +42.5
+     - +1,096.1
+     - +6.6
+     - 26.2 min, 2,429 MB
+
+Both pieces meet every goal. Hold buffers are a large share of their
+cells: 1,119 in ``osd_ctx`` (2,827 cells after synthesis) and 1,039 in
+``osd_regs`` (3,361 cells after synthesis).
+
+7.4 Pieces not laid out
+-----------------------
+
+The other pieces have no layout result yet, as listed below.
+
+.. list-table:: Pieces without a result
+   :header-rows: 1
+
+   * - Piece
+     - State
+   * - ``osd_demap``
+     - stopped in detailed routing when the time ran out. It has 30,968
+       cells after synthesis (3,936 square micrometres), and clock tree
+       synthesis inserted 5,373 hold buffers for 2,338 endpoints, the
+       worst at -266.8 ps before repair.
+   * - ``osd_tr_interp``
+     - not run, for time
+   * - ``osd_mimo_slice``
+     - not run. It has 44,555 cells after synthesis at the layout size
+       (section 4.4), above the 40,000 cells that one run takes, and
+       detailed routing already needs 4.3 GB for the 4,000 cells of
+       ``osd_ctx``.
+   * - rest of ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq``,
+       ``osd_cpr``
+     - not run. No wrapper exists for them yet, and the register files
+       of ``osd_upd`` and ``osd_acq`` have not been placed in a layout.
+
+7.5 Gate-level check
+--------------------
+
+``make pnr-gl-reset`` simulates the routed netlist of each piece that
+drives a top-level control output in Icarus, with the platform's cell
+models and the register-file models. Every flop starts unknown, the
+inputs are held idle, and reset is asserted after two cycles. The check
+passes when every control output is known in each of the 16 cycles after
+reset. The results are listed below.
+
+.. list-table:: Gate-level reset check
+   :header-rows: 1
+
+   * - Piece
+     - Outputs checked
+     - Result
+   * - ``osd_regs``
+     - ``pready``, ``pslverr``, ``irq``
+     - passed, ``irq`` unknown before reset
+   * - ``osd_demap``
+     - ``tvalid`` and ``tlast`` of both streams, six events
+     - not run, no routed netlist
+
+No top-level test has been run on a netlist, because ``osd_top`` has not
+been synthesized at the layout size.
