@@ -37,6 +37,8 @@ module osd_ram_1r1w
   // ---------------------------------------------------------------------------
   // Register-file macros side by side
   // ---------------------------------------------------------------------------
+  // Enables and mask bits of the macros are active high, as their Liberty
+  // views name the write states. The mask is held at ones.
   if (USE_MACRO) begin : g_macro
 `ifdef OSD_RAM_MACRO
     localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
@@ -49,7 +51,10 @@ module osd_ram_1r1w
     end
 
     logic [SLICES*MACRO_W-1:0] wr_wide;
+    // Columns above WIDTH in the last macro are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [SLICES*MACRO_W-1:0] rd_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [  MACRO_ADDR_W-1:0] wr_addr_m;
     logic [  MACRO_ADDR_W-1:0] rd_addr_m;
 
