@@ -127,6 +127,18 @@ are listed below.
        with ``lol_count`` held at 65,535
    * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
+   * - ``acq_half_symbol_c0``, ``acq_half_symbol_c1``, ``acq_350_ppm_c0``,
+       ``acq_350_ppm_c1``
+     - lone acquisition within 32,768 symbols with the sampling phase half
+       a symbol off, and at +350 MHz with +100 ppm, QPSK and 16QAM
+   * - ``dark_return``
+     - a tracking leaf on noise beats for four superframes loses lock, is
+       in TRACK again within 32,768 symbols of its return at -100 ppm from
+       +100 ppm, and the streams of the three other contexts are
+       bit-identical to a run without the outage
+   * - ``acq_four_dgd_full``
+     - four at once on the default build within 65,536 symbols, one
+       subcarrier at a DGD of T/2 and +100 ppm
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
@@ -162,14 +174,15 @@ below. A figure in any document names the make target that measured it.
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
-       ``acq_lone_r2`` (RTL)
+       ``acq_lone_r2``, ``acq_half_symbol_c*``, ``acq_350_ppm_c*``,
+       ``dark_return`` (RTL)
    * - four at once
      - 65,536 symbols or fewer
      - ``make test-py`` (model), ``acq_four_full``, ``acq_four``,
-       ``acq_four_r1``, ``acq_four_r2`` (RTL)
+       ``acq_four_r1``, ``acq_four_r2``, ``acq_four_dgd_full`` (RTL)
    * - isolation
      - bit-identical LLR and status streams
-     - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``
+     - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``, ``dark_return``
 
 4 Invariants
 ============
@@ -213,9 +226,13 @@ The corner cases of the requirements and their tests are listed below.
    * - polarizations exchanged at the receiver
      - ``corner_xy_swap``
    * - DGD of T/2 at 0, 22.5 and 45 degrees and +100 and -100 ppm
-     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
+     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45`` and their
+       ``_b`` cases, which together run the twelve cases of the matrix,
        ``acq_dgd_*`` (known issue 30), ``make test-py``
-       (``test_dgd_half_holds``)
+       (``test_dgd_half_holds``), ``test_osd_dgd_matrix.py``
+   * - a leaf that goes dark with noise beats and returns at another
+       sampling offset
+     - ``dark_return``
    * - a slip on a pilot
      - ``unit-osd_cpr``, ``corner_slip_pilot``
    * - a gap that splits a phase-search window
@@ -247,10 +264,11 @@ them.
    * - Build (NSC, P, taps)
      - Tests
    * - 4, 8, 11 (default)
-     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``
+     - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
+       ``acq_four_dgd_full``
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
-       ``corner``, ``resets``
+       ``corner``, ``resets``, ``dark_return``
    * - 2, 4, 7
      - every other top-level test
 

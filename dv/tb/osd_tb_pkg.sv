@@ -346,6 +346,17 @@ package osd_tb_pkg;
       vif.in_y     = '0;
     endfunction
 
+    // a lane switches to another stimulus file from its first line
+    function void play(int c, string path);
+      if (fd[c] != 0) $fclose(fd[c]);
+      fd[c] = $fopen(path, "r");
+      if (fd[c] == 0) $fatal(1, "cannot open stimulus %s", path);
+      cfg.stim[c]  = path;
+      from_file[c] = 1'b1;
+      file_done[c] = 1'b0;
+      lines[c]     = 0;
+    endfunction
+
     static function int hex_digit(byte ch);
       if (ch >= "0" && ch <= "9") return ch - "0";
       if (ch >= "a" && ch <= "f") return ch - "a" + 10;
@@ -658,7 +669,9 @@ package osd_tb_pkg;
               $sformatf(
               "lane %0d: status mod16 %0d, LLR superframe mod16 %0d", c, r.mod16, sf_sent_mod16[c]
               ));
-        if (!r.framed)
+        // A loss of lock lets the superframe being sent run to its end, and
+        // its record then has the lock state and framed bit after the loss.
+        if (!r.framed && r.state == LOCK_TRACK)
           osd_log::fail($sformatf("lane %0d: a sent superframe reports framed clear", c));
         sf_sent_last[c] = 1'b0;
       end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
@@ -844,14 +857,15 @@ package osd_tb_pkg;
   // Stream monitor, samples the registered outputs at the falling edge
   // ---------------------------------------------------------------------------
   class osd_stream_monitor;
-    virtual osd_port_if vif;
-    osd_tb_cfg          cfg;
-    osd_scoreboard      sb;
-    int                 dump_fd;
-    int                 dump_lane;
-    int                 ref_fd;
-    longint unsigned    ref_lines;
-    bit                 ref_mismatch;
+    virtual osd_port_if       vif;
+    osd_tb_cfg                cfg;
+    osd_scoreboard            sb;
+    int                       dump_fd;
+    int                       dump_lane;
+    bit                 [3:0] dump_lanes;
+    int                       ref_fd;
+    longint unsigned          ref_lines;
+    bit                       ref_mismatch;
 
     function new(virtual osd_port_if vif, osd_tb_cfg cfg, osd_scoreboard sb);
       string dump_name = "";
@@ -863,6 +877,8 @@ package osd_tb_pkg;
       ref_fd    = 0;
       dump_lane = 0;
       void'($value$plusargs("iso_ctx=%d", dump_lane));
+      dump_lanes = 4'(1 << dump_lane);
+      void'($value$plusargs("iso_lanes=%h", dump_lanes));
       if ($value$plusargs("dump=%s", dump_name)) begin
         dump_fd = $fopen(dump_name, "w");
         if (dump_fd == 0) $fatal(1, "cannot write %s", dump_name);
@@ -873,7 +889,14 @@ package osd_tb_pkg;
       end
     endfunction
 
-    // Compare one line of the chosen lane with the reference run.
+    // A dump of one lane keeps its old lines, and a dump of several names
+    // the lane of every line.
+    function string lane_image(int lane, string image);
+      if (dump_lanes == 4'(1 << dump_lane)) return image;
+      return $sformatf("%0d %s", lane, image);
+    endfunction
+
+    // Compare one line of the chosen lanes with the reference run.
     function void record(string image);
       if (dump_fd != 0) $fdisplay(dump_fd, "%s", image);
       if (ref_fd != 0 && !ref_mismatch) begin
@@ -881,7 +904,7 @@ package osd_tb_pkg;
         if ($fgets(expected, ref_fd) == 0) begin
           osd_log::fail(
               $sformatf(
-              "isolation: lane %0d has more beats than the reference run: %s", dump_lane, image));
+              "isolation: lanes %b have more beats than the reference run: %s", dump_lanes, image));
           ref_mismatch = 1'b1;
         end else begin
           ref_lines++;
@@ -889,8 +912,8 @@ package osd_tb_pkg;
             expected = expected.substr(0, expected.len() - 2);
           if (expected != image) begin
             osd_log::fail($sformatf(
-                          "isolation: lane %0d differs at line %0d\n  ref %s\n  now %s",
-                          dump_lane,
+                          "isolation: lanes %b differ at line %0d\n  ref %s\n  now %s",
+                          dump_lanes,
                           ref_lines,
                           expected,
                           image
@@ -941,11 +964,13 @@ package osd_tb_pkg;
         #1;
         foreach (llr_beats[i]) begin
           sb.llr(llr_beats[i]);
-          if (llr_beats[i].lane == dump_lane) record(llr_beats[i].image());
+          if (dump_lanes[llr_beats[i].lane])
+            record(lane_image(llr_beats[i].lane, llr_beats[i].image()));
         end
         foreach (sts_beats[i]) begin
           sb.sts(sts_beats[i]);
-          if (sts_beats[i].lane == dump_lane) record(sts_beats[i].image());
+          if (dump_lanes[sts_beats[i].lane])
+            record(lane_image(sts_beats[i].lane, sts_beats[i].image()));
         end
       end
     endtask
@@ -1604,6 +1629,86 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // dark_return: a tracking leaf on noise beats, back at another clock offset
+    // -------------------------------------------------------------------------
+    // The reference run (variant 0) keeps the leaf on its case. The other run
+    // feeds it noise beats, then the return case, and compares the streams of
+    // every other context with the reference run.
+    task test_dark_return();
+      int              dark = 1;
+      int              variant = 0;
+      int              spell_sfs = 4;
+      string           back = "";
+      bit        [3:0] all = 4'((1 << cfg.nsc) - 1);
+      bit        [3:0] others;
+      bit              left_track = 1'b0;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned spell_end;
+      longint unsigned stop_at;
+      void'($value$plusargs("dark_ctx=%d", dark));
+      void'($value$plusargs("iso_variant=%d", variant));
+      void'($value$plusargs("dark_sfs=%d", spell_sfs));
+      void'($value$plusargs("case_return=%s", back));
+      if (dark >= cfg.nsc || cfg.nsc < 2 || back == "")
+        $fatal(1, "dark_return: needs +dark_ctx=<c> of the build, a neighbour and +case_return");
+      others = all & ~4'(1 << dark);
+      mon.dump_lanes = others;
+
+      // every context in TRACK, then one superframe more
+      enable_set(all, start_beats);
+      wait_track(all, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < cfg.nsc; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("dark_return: context %0d not in TRACK within 65536 symbols", c));
+          return;
+        end
+      wait_cycles(sf_cycles());
+      spell_end = vif.cycle + longint'(spell_sfs) * sf_cycles();
+      stop_at   = spell_end + symbol_cycles(32768) + 2 * sf_cycles();
+
+      if (variant != 0) begin
+        // noise beats for the spell, which must take the leaf out of TRACK
+        osd_log::note($sformatf(
+                      "dark_return: context %0d on noise for %0d superframes", dark, spell_sfs));
+        lane_noise(dark, 1'b1);
+        while (vif.cycle < spell_end) begin
+          sample_state(dark);
+          if (seen_state[dark] != LOCK_TRACK) left_track = 1'b1;
+        end
+        if (!left_track)
+          osd_log::fail($sformatf("dark_return: context %0d stayed in TRACK on noise", dark));
+        $display("dark_return: context %0d is %s at the end of the outage", dark,
+                 seen_state[dark].name());
+
+        // back at the other sampling offset, timed from its first beat
+        drv.play(dark, $sformatf("%s/%s.sc%0d.stim", cfg.case_dir, back, dark));
+        start_beats[dark] = drv.beats[dark];
+        wait_track(4'(1 << dark), '0, start_beats, 32768, symbols);
+        if (symbols[dark] < 0)
+          osd_log::fail($sformatf("dark_return: context %0d not in TRACK again", dark));
+        else begin
+          $display("ACQ context %0d: TRACK after %0d symbols from its return, target 32768, %s",
+                   dark, symbols[dark], symbols[dark] <= 32768 ? "met" : "MISSED");
+          if (symbols[dark] > 32768)
+            osd_log::fail($sformatf("dark_return: context %0d reacquisition target missed", dark));
+        end
+      end
+
+      // the neighbours kept TRACK and sent superframes
+      wait_until(stop_at);
+      for (int c = 0; c < cfg.nsc; c++) begin
+        if (!others[c]) continue;
+        sample_state(c);
+        if (seen_state[c] != LOCK_TRACK)
+          osd_log::fail($sformatf(
+                        "dark_return: context %0d left TRACK (%s)", c, seen_state[c].name()));
+        if (sb.llr_sfs[c] == 0)
+          osd_log::fail($sformatf("dark_return: context %0d sent no whole superframe", c));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
     // llr_vs_model
     // -------------------------------------------------------------------------
     task test_llr_vs_model();
@@ -2179,6 +2284,7 @@ package osd_tb_pkg;
         "sync_thresh":       test_sync_thresh();
         "lol_irq":           test_lol_irq();
         "foe_fail":          test_foe_fail();
+        "dark_return":       test_dark_return();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);

@@ -11,7 +11,7 @@ dv/tests/gen_cases.py for that set in the build folder, 10 superframes long
 unless +case_superframes=<n> is given.  The isolation test runs once to
 write the chosen context's streams, then once for every variant of
 +iso_variants (1 unless given), each disturbing the other contexts and
-comparing.  A test passes when its log has a
+comparing.  The dark_return test runs the same way.  A test passes when its log has a
 line "TEST PASSED"; every other outcome fails.  A test marked "known" in
 the list is a listed known issue: its failure is printed but does not fail
 the run.
@@ -180,7 +180,7 @@ def main():
 
     def case_dir(test):
         name, params, _, plusargs = test
-        case = [a.split("=", 1)[1] for a in plusargs if re.match(r"\+case\d?=", a)]
+        case = [a.split("=", 1)[1] for a in plusargs if re.match(r"\+case(\d|_return)?=", a)]
         if not case:
             return None
         # +case_superframes=<n> asks for longer case files than the usual 10
@@ -199,7 +199,7 @@ def main():
         if folder is not None:
             args.append(f"+case_dir={folder}")
         log = out / f"{name}.log"
-        if "+test=isolation" in args:
+        if "+test=isolation" in args or "+test=dark_return" in args:
             # one reference run, then every disturbed variant against it
             dump = out / f"{name}.ref.txt"
             variants = ["1"]

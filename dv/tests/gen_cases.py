@@ -223,12 +223,61 @@ CASES = {
         dict(seed=2902, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=-80e6, start_symbol=6300),
     ]),
+    # sampling phase half a symbol off at the start
+    "half_symbol": dict(superframes=6, subcarriers=[
+        dict(seed=3101, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             timing=0.5, start_symbol=4100),
+        dict(seed=3102, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             timing=0.5, start_symbol=900),
+    ]),
+    # largest carrier offset and sample clock offset together
+    "offset_350_ppm": dict(superframes=6, subcarriers=[
+        dict(seed=3201, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=350e6, ppm=100.0, timing=0.3, start_symbol=6600),
+        dict(seed=3202, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=350e6, ppm=100.0, timing=0.8, start_symbol=1500),
+    ]),
+    # a tracking leaf at +100 ppm; "dark_return_back" is the same leaf
+    # after its outage, sampled at -100 ppm with another phase
+    "dark_return": dict(superframes=16, subcarriers=[
+        dict(seed=3301, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-120e6, start_symbol=5000),
+        dict(seed=3302, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=150e6, ppm=100.0, timing=0.2, start_symbol=1203),
+        dict(seed=3303, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=60e6, start_symbol=7777),
+        dict(seed=3304, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-40e6, start_symbol=333),
+    ]),
+    "dark_return_back": dict(superframes=16, subcarriers=[
+        dict(seed=3311, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=150e6, ppm=-100.0, timing=0.7, start_symbol=4321),
+    ]),
+    # four at once on the default build, subcarrier 2 at a DGD of T/2
+    "four_dgd": dict(superframes=10, subcarriers=[
+        dict(seed=3401, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=100e6, start_symbol=5000),
+        dict(seed=3402, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-200e6, start_symbol=1203),
+        dict(seed=3403, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             dgd_symbols=0.5, psp_theta=Q4, ppm=100.0, timing=0.5,
+             start_symbol=7777),
+        dict(seed=3404, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=300e6, start_symbol=333),
+    ]),
     "mod_change": dict(superframes=8, subcarriers=[
         dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
              start_symbol=0),
     ]),
 }
+
+# The third and fourth entries of the DGD matrix cases with their own seeds,
+# for builds of two subcarriers, so the RTL runs the whole matrix
+for _angle in ("psp0", "psp22", "psp45"):
+    _whole = CASES[f"dgd_half_{_angle}"]
+    CASES[f"dgd_half_{_angle}_b"] = dict(superframes=_whole["superframes"],
+                                         subcarriers=_whole["subcarriers"][2:])
 
 
 def case_cfg(name, sc, superframes=None):
