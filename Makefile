@@ -28,7 +28,7 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep \
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -114,6 +114,10 @@ test-top:
 test-sweep:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/sweep --jobs $(JOBS) \
 	  --list dv/tests/sweep_ci.list --list dv/tests/sweep.list
+
+# Held frame lock on the second half of the DGD of T/2 matrix
+test-dgd:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS) --list dv/tests/dgd.list
 
 test: test-unit test-py test-top
 

@@ -226,9 +226,10 @@ The corner cases of the requirements and their tests are listed below.
    * - polarizations exchanged at the receiver
      - ``corner_xy_swap``
    * - DGD of T/2 at 0, 22.5 and 45 degrees and +100 and -100 ppm
-     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45`` and their
-       ``_b`` cases, which together run the twelve cases of the matrix,
-       ``acq_dgd_*`` (known issue 30), ``make test-py``
+     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``, and
+       their ``_b`` cases in ``make test-dgd``, which together run the
+       twelve cases of the matrix, ``acq_dgd_*`` (known issue 30),
+       ``make test-py``
        (``test_dgd_half_holds``), ``test_osd_dgd_matrix.py``
    * - a leaf that goes dark with noise beats and returns at another
        sampling offset
@@ -254,7 +255,9 @@ P = 8, 21 taps at the lead bound; three subcarriers, P = 2, 15 taps with
 the least lead; four subcarriers, P = 2, 9 taps with three-cycle slots).
 ``make test-sweep`` adds the five builds of ``dv/tests/sweep.list``, which
 bring 13, 17 and 19 taps. Every sweep build runs ``smoke`` and an
-acquisition to TRACK with every unit and the chained model checked. The
+acquisition to TRACK with every unit and the chained model checked.
+``make test-dgd`` runs the held-lock tests of the second half of the DGD
+matrix (``dv/tests/dgd.list``) on the reduced build, about 35 s each. The
 unit testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between
 them.
 
