@@ -27,19 +27,49 @@ The unit is built from the modules listed below.
    :header-rows: 1
 
    * - Module
+     - Instances
      - Function
    * - ``osd_upd``
+     - 1
      - slot issue, master taps, commands, reports
+   * - ``osd_upd_cmd``
+     - ``NSC``
+     - tap commands of one context (section 7.2)
+   * - ``osd_upd_rot``
+     - ``N``
+     - apply-frequency rotation of one tap index (section 7.4)
    * - ``osd_upd_cap``
+     - 1
      - capture buffer tags, pairing, window RAM
    * - ``osd_ram_1r1w``
+     - 1
      - window RAM of the capture buffer (section 4.5)
    * - ``osd_upd_grad``
-     - output, error and gradient pipeline of one update
+     - 1
+     - update pipeline, stage control and error energy
+   * - ``osd_upd_out``
+     - 4
+     - output ``y`` of one pick and output (section 6.1)
+   * - ``osd_upd_err``
+     - 4
+     - error of one pick and output (section 6.2)
+   * - ``osd_upd_lane``
+     - 4
+     - gradient and step of one filter (section 6.3)
    * - ``osd_upd_post``
+     - 1
      - post-slot rounding, tap sums, energy centroid and divider
    * - ``osd_upd_sum``
+     - 2 in each ``osd_upd_out``, ``N + 10`` in ``osd_upd_post``
      - pipelined adder tree, four terms per stage
+   * - ``osd_upd_pkg``
+     - package
+     - formats, saturation and adder-tree depth
+
+Every instance of ``osd_upd_cmd``, ``osd_upd_rot``, ``osd_upd_out``,
+``osd_upd_err`` and ``osd_upd_lane`` has the same parameters, so synthesis
+can build each of them once. The sum of a landing update and the master
+taps is formed once for the landing context, not per context.
 
 In this document ``N`` is ``CFG.ntaps``, ``SC`` is ``CFG.slot_cycles``,
 ``NS = ceil(log4(N))`` (2 for ``N`` up to 15, 3 for 17 to 21) and ``C`` is
@@ -78,6 +108,11 @@ driven from a register.
      - in
      - ``osd_cmd_t``
      - one-cycle command requests
+   * - ``ted_parity[c]``
+     - in
+     - 1
+     - symbol-centre parity from the lane's ``osd_tr``, places the
+       initial spike
    * - ``win[c]``
      - in
      - ``win_t``
@@ -496,7 +531,8 @@ the result of the previous one, and the result is visible in ``T + 1``.
    * - Command
      - Result
    * - ``init``
-     - every tap zero, then ``h_0[C] = h_3[C] = 4.0`` (``0x400000 + j0``)
+     - every tap zero, then ``h_0[C + s] = h_3[C + s] = 4.0`` (``0x400000
+       + j0``), with ``s`` the lane's ``ted_parity[c]`` in cycle ``T``
    * - ``orth``
      - ``h_2[k] = -conj(h_1[2C-k])`` and ``h_3[k] = conj(h_0[2C-k])`` where
        ``2C - k`` lies in ``0..N-1``, and ``h_2[k] = h_3[k] = 0`` elsewhere
@@ -517,7 +553,9 @@ these sizes, and the header search would then see the two headers one
 symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
 ``2^23 - 1``.
 
-The spike value 4.0 matches the channel level of the interface
+The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
+centres, so that CMA starts from outputs taken at symbol centres. The
+spike value 4.0 matches the channel level of the interface
 specification (complex RMS about 90) to the CMA radius (about 465 for 16QAM
 and 543 for QPSK), so CMA starts close to its radius.
 
