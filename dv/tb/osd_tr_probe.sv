@@ -24,7 +24,8 @@ module osd_tr_probe
     buf_error,
     wd_expired,
     framed,
-    nco_word
+    nco_word,
+    ted_parity
 );
 
   `include "osd_types.svh"
@@ -45,6 +46,7 @@ module osd_tr_probe
   input logic wd_expired;
   input logic framed;
   input logic [31:0] nco_word;
+  input logic ted_parity;
 
   import "DPI-C" function void osd_tr_attach(
     input int lane,
@@ -63,6 +65,8 @@ module osd_tr_probe
     input int ki_acq,
     input int cent_kp,
     input int cent_ki,
+    input int ted_window,
+    input int ted_det_shift,
     input int cfg_epoch,
     input int watchdog_limit,
     input int state,
@@ -84,7 +88,8 @@ module osd_tr_probe
     input int buf_error,
     input int wd_expired,
     input int framed,
-    input int out_nco_word
+    input int out_nco_word,
+    input int out_ted_parity
   );
 
   function automatic int pack_tag(osd_tag_t tag);
@@ -93,8 +98,12 @@ module osd_tr_probe
         (int'(tag.bank) << 19);
   endfunction
 
+  localparam int REPORT_LIMIT = 10;
+
   int              lane;
   longint unsigned checked;
+  longint unsigned mismatches;
+  bit              nofail;
 
   initial begin
     string path = $sformatf("%m");
@@ -107,6 +116,7 @@ module osd_tr_probe
         break;
       end
     end
+    nofail = $test$plusargs("model2_nofail");
     osd_tr_attach(lane, CFG.p);
     $display("osd_tr model attached to lane %0d at %s", lane, path);
   end
@@ -126,6 +136,8 @@ module osd_tr_probe
               int'(ctx_cfg.tr_ki_acq),
               int'(ctx_cfg.cent_kp),
               int'(ctx_cfg.cent_ki),
+              int'(ctx_cfg.ted_window),
+              int'(ctx_cfg.ted_det_shift),
               int'(cfg_epoch),
               int'(glb_cfg.watchdog_limit),
               int'(ctl.state),
@@ -149,14 +161,25 @@ module osd_tr_probe
               int'(buf_error),
               int'(wd_expired),
               int'(framed),
-              int'(nco_word)
-          ) != 0)
-        osd_tb_pkg::osd_log::fail($sformatf("osd_tr lane %0d: %s", lane, osd_model_message()));
-      else if (tr_beat.valid) checked++;
+              int'(nco_word),
+              int'(ted_parity)
+          ) != 0) begin
+        mismatches++;
+        if (!nofail)
+          osd_tb_pkg::osd_log::fail($sformatf("osd_tr lane %0d: %s", lane, osd_model_message()));
+        else if (mismatches <= REPORT_LIMIT)
+          $display("osd_tr lane %0d mismatch: %s", lane, osd_model_message());
+      end else if (tr_beat.valid) checked++;
     end
   end
 
-  final $display("osd_tr lane %0d: %0d beats compared with the model", lane, checked);
+  final
+    $display(
+        "osd_tr lane %0d: %0d beats compared with the model, %0d cycles with a mismatch",
+        lane,
+        checked,
+        mismatches
+    );
 
 endmodule
 
@@ -178,5 +201,6 @@ bind osd_tr osd_tr_probe #(
     .buf_error  (buf_error),
     .wd_expired (wd_expired),
     .framed     (framed),
-    .nco_word   (nco_word)
+    .nco_word   (nco_word),
+    .ted_parity (ted_parity)
 );

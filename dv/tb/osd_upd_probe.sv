@@ -21,7 +21,8 @@ module osd_upd_probe
     bank_req,
     bank_rsp,
     tr_ctl,
-    rpt
+    rpt,
+    ted_parity
 );
 
   `include "osd_types.svh"
@@ -38,6 +39,7 @@ module osd_upd_probe
   input osd_bank_rsp_t [CFG.nsc-1:0] bank_rsp;
   input osd_tr_ctl_t [CFG.nsc-1:0] tr_ctl;
   input osd_upd_rpt_t [CFG.nsc-1:0] rpt;
+  input logic [CFG.nsc-1:0] ted_parity;
 
   // ---------------------------------------------------------------------------
   // Field layout, shared with osd_dpi.cpp
@@ -135,6 +137,7 @@ module osd_upd_probe
         iv[b+31] = int'(bank_rsp[c].active);
         iv[b+32] = int'(bank_rsp[c].swap_pending);
         iv[b+33] = int'(bank_rsp[c].load_ok);
+        iv[b+34] = int'(ted_parity[c]);
         for (int q = 0; q < 2; q++)
         for (int p = 0; p < 2; p++)
         for (int k = 0; k < CFG.ntaps; k++) begin
@@ -201,16 +204,17 @@ endmodule
 bind osd_upd osd_upd_probe #(
     .CFG(CFG)
 ) u_upd_probe (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .ctx_cfg (ctx_cfg),
-    .ctl     (ctl),
-    .sched   (sched),
-    .cmd     (cmd),
-    .win     (win),
-    .dd_ref  (dd_ref),
-    .bank_req(bank_req),
-    .bank_rsp(bank_rsp),
-    .tr_ctl  (tr_ctl),
-    .rpt     (rpt)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctx_cfg   (ctx_cfg),
+    .ctl       (ctl),
+    .sched     (sched),
+    .cmd       (cmd),
+    .win       (win),
+    .dd_ref    (dd_ref),
+    .bank_req  (bank_req),
+    .bank_rsp  (bank_rsp),
+    .tr_ctl    (tr_ctl),
+    .rpt       (rpt),
+    .ted_parity(ted_parity)
 );

@@ -40,6 +40,7 @@ module tb_osd_tr #(
   logic                wd_expired;
   logic                framed;
   logic         [31:0] nco_word;
+  logic                ted_parity;
 
   osd_tr #(
       .CFG      (CFG),
@@ -61,7 +62,8 @@ module tb_osd_tr #(
       .buf_error  (buf_error),
       .wd_expired (wd_expired),
       .framed     (framed),
-      .nco_word   (nco_word)
+      .nco_word   (nco_word),
+      .ted_parity (ted_parity)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,12 +103,14 @@ module tb_osd_tr #(
     t = 0.0;
     rst_n = 1'b0;
     ctx_cfg = '0;
-    ctx_cfg.tr_kp = 5'd6;
-    ctx_cfg.tr_ki = 5'd12;
-    ctx_cfg.tr_kp_acq = 5'd4;
-    ctx_cfg.tr_ki_acq = 5'd9;
+    ctx_cfg.tr_kp = 5'd12;
+    ctx_cfg.tr_ki = 5'd17;
+    ctx_cfg.tr_kp_acq = 5'd11;
+    ctx_cfg.tr_ki_acq = 5'd16;
     ctx_cfg.cent_kp = 5'd4;
     ctx_cfg.cent_ki = 5'd9;
+    ctx_cfg.ted_window = 6'(3 * P);
+    ctx_cfg.ted_det_shift = 5'd12;
     cfg_epoch = 1'b0;
     glb_cfg = '0;
     glb_cfg.watchdog_limit = 16'd40;
@@ -141,6 +145,8 @@ module tb_osd_tr #(
         end
         2000: ctl.state = LOCK_TRACK;
         2500: cfg_epoch = !cfg_epoch;
+        2600: ctx_cfg.ted_window = 6'd1;
+        3500: ctx_cfg.ted_window = 6'(3 * P);
         4000: ctl.clear = 1'b1;
         4100: ctl.state = LOCK_OFF;
         4300: ctl.state = LOCK_CMA;

@@ -391,11 +391,11 @@ void osd_tr_reset(int lane) {
 }
 
 int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* ys, int kp, int ki, int kp_acq,
-                int ki_acq, int cent_kp, int cent_ki, int cfg_epoch, int watchdog_limit, int state, int clear, int cma_entry,
+                int ki_acq, int cent_kp, int cent_ki, int ted_window, int ted_det_shift, int cfg_epoch, int watchdog_limit, int state, int clear, int cma_entry,
                 int nco_wr, int nco_word, int cent_valid, int centroid, int ft_word, int sync_valid,
                 int sync_beat_idx, int sync_offset, int out_valid, int out_tag, const svBitVecVal* out_xs,
                 const svBitVecVal* out_ys, int sf_boundary, int buf_error, int wd_expired, int framed,
-                int out_nco_word) {
+                int out_nco_word, int out_ted_parity) {
   TrLane& tl = tr_lanes[lane];
   int p = tl.p;
   osd_model::TrIn in;
@@ -410,6 +410,8 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
   in.cfg.tr_ki_acq = static_cast<uint32_t>(ki_acq);
   in.cfg.cent_kp = static_cast<uint32_t>(cent_kp);
   in.cfg.cent_ki = static_cast<uint32_t>(cent_ki);
+  in.cfg.ted_window = static_cast<uint32_t>(ted_window);
+  in.cfg.ted_det_shift = static_cast<uint32_t>(ted_det_shift);
   in.cfg_epoch = cfg_epoch != 0;
   in.watchdog_limit = static_cast<uint32_t>(watchdog_limit);
   in.state = static_cast<uint32_t>(state);
@@ -431,6 +433,8 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
   if ((framed != 0) != out.framed) err << " framed " << framed << " model " << out.framed << ";";
   if (static_cast<uint32_t>(out_nco_word) != out.nco_word)
     err << " nco_word " << static_cast<uint32_t>(out_nco_word) << " model " << out.nco_word << ";";
+  if ((out_ted_parity != 0) != out.ted_parity)
+    err << " ted_parity " << out_ted_parity << " model " << out.ted_parity << ";";
   if ((sf_boundary != 0) != out.sf_boundary) err << " sf_boundary " << sf_boundary << " model " << out.sf_boundary << ";";
   if ((out_valid != 0) != out.valid) {
     err << " valid " << out_valid << " model " << out.valid << ";";
@@ -739,7 +743,8 @@ enum UpdInCtxField : int {
   UI_REF,  // [pick][pol] re, im: 8 values
   UI_ACTIVE = UI_REF + 8,
   UI_SWAP_PENDING,
-  UI_LOAD_OK
+  UI_LOAD_OK,
+  UI_TED_PARITY
 };
 
 enum UpdOutField : int {
@@ -830,6 +835,7 @@ int osd_upd_step(const int* iv, const int* wv, const int* ov, const int* tv) {
       for (int o = 0; o < 2; o++)
         ci.ref[q][o] = osd_model::Cplx(v[UI_REF + 2 * (2 * q + o)], v[UI_REF + 2 * (2 * q + o) + 1]);
     ci.load_ok = v[UI_LOAD_OK] != 0;
+    ci.ted_parity = v[UI_TED_PARITY] != 0;
     const int* w = wv + UPD_DATA_STRIDE * c;
     for (int q = 0; q < 2; q++)
       for (int pol = 0; pol < 2; pol++)

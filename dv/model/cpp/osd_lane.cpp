@@ -63,6 +63,8 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   t.cfg.tr_ki_acq = a.tr_ki_acq;
   t.cfg.cent_kp = a.cent_kp;
   t.cfg.cent_ki = a.cent_ki;
+  t.cfg.ted_window = a.ted_window;
+  t.cfg.ted_det_shift = a.ted_det_shift;
   t.cfg_epoch = in.cfg_epoch;
   t.watchdog_limit = in.watchdog_limit;
   t.state = static_cast<uint32_t>(in.ctl.state);

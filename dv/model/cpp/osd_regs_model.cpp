@@ -60,6 +60,7 @@ int Regs::ctx_reg(uint32_t offset) const {
     case 0x24: return R_CMA_UPDATES;
     case 0x28: return R_SYNC_UPDATES;
     case 0x2c: return R_SYNC_THRESH;
+    case 0x30: return R_TED;
     default: return -1;
   }
 }
@@ -77,6 +78,7 @@ uint32_t Regs::ctx_mask(int reg) const {
     case R_CMA_UPDATES: return 0x00000fff;
     case R_SYNC_UPDATES: return 0x0fff0fff;
     case R_SYNC_THRESH: return 0x0000007f;
+    case R_TED: return 0x00001f3f;
     default: return 0;
   }
 }
@@ -85,7 +87,7 @@ Regs::Set Regs::ctx_reset() const {
   Set s{};
   s[R_CTRL] = 0;
   s[R_STEPS] = 0x00070606;
-  s[R_TR_GAINS] = 0x09040c06;
+  s[R_TR_GAINS] = 0x100b110c;
   s[R_LOOP_GAINS] = 0x090a0804;
   s[R_CPR] = 0x00040320;
   s[R_LLR] = 0x00006020 | (LLR_SCALE_16QAM_RESET & 0xff) << 16;
@@ -94,6 +96,7 @@ Regs::Set Regs::ctx_reset() const {
   s[R_CMA_UPDATES] = 800;
   s[R_SYNC_UPDATES] = 0x00c800c8;
   s[R_SYNC_THRESH] = SYNC_THRESH_RESET;
+  s[R_TED] = 0x00000c20;
   return s;
 }
 
@@ -124,6 +127,8 @@ ActiveCfg Regs::decode(const Set& s) const {
   a.rde_updates = s[R_SYNC_UPDATES] & 0xfff;
   a.dd_updates = (s[R_SYNC_UPDATES] >> 16) & 0xfff;
   a.sync_thresh = s[R_SYNC_THRESH] & 0x7f;
+  a.ted_window = s[R_TED] & 0x3f;
+  a.ted_det_shift = (s[R_TED] >> 8) & 0x1f;
   return a;
 }
 

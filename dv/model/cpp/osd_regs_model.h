@@ -51,6 +51,8 @@ struct ActiveCfg {
   uint32_t dd_updates = 0;
   uint32_t slip_pilots = 0;
   uint32_t sync_thresh = 0;
+  uint32_t ted_window = 0;
+  uint32_t ted_det_shift = 0;
 };
 
 struct RegsOut {
@@ -106,6 +108,7 @@ class Regs {
     R_CMA_UPDATES,
     R_SYNC_UPDATES,
     R_SYNC_THRESH,
+    R_TED,
     R_COUNT
   };
   using Set = std::array<uint32_t, R_COUNT>;

@@ -14,12 +14,14 @@
 namespace osd_model {
 
 struct TrCfg {
-  uint32_t tr_kp = 6;
-  uint32_t tr_ki = 12;
-  uint32_t tr_kp_acq = 4;
-  uint32_t tr_ki_acq = 9;
+  uint32_t tr_kp = 12;
+  uint32_t tr_ki = 17;
+  uint32_t tr_kp_acq = 11;
+  uint32_t tr_ki_acq = 16;
   uint32_t cent_kp = 4;
   uint32_t cent_ki = 9;
+  uint32_t ted_window = 32;
+  uint32_t ted_det_shift = 12;
 };
 
 struct TrIn {
@@ -50,6 +52,7 @@ struct TrOut {
   bool wd_expired = false;
   bool framed = false;
   uint32_t nco_word = 0;
+  bool ted_parity = false;
 };
 
 class Tr {
@@ -74,19 +77,26 @@ class Tr {
     TrBeat beat;
     bool framed = false;
   };
+  // clock-tone sums of one output beat, in the order QX QY GX GY R I TR TI E
+  using Sums = std::array<int64_t, 9>;
   struct Detect {
     uint64_t start = 0;
-    int64_t gn = 0;
-    uint64_t visible = 0;   // cycle in which G is visible
+    Sums sums{};
+    uint64_t visible = 0;   // cycle in which the sums are visible
   };
-  struct LoopStep {
-    uint64_t start = 0;
+  // a taken window, from its window registers to the loop update
+  struct Window {
+    uint64_t taken = 0;     // cycle at whose end the window registers load
+    Sums values{};
+    bool used = false;
+    int64_t err = 0;
     int64_t prop = 0;
     int64_t inc = 0;
-    uint64_t apply = 0;     // cycle at whose end DELTA and INTEG load
   };
 
   Cplx farrow(const Cplx& xm1, const Cplx& x0, const Cplx& x1, const Cplx& x2, int64_t m) const;
+  Sums beat_sums(const TrBeat& beat) const;
+  static void determinant(Window& w, uint32_t det_shift, bool acquiring, bool parity);
 
   int p_;
   int n_;
@@ -118,7 +128,15 @@ class Tr {
   int64_t kick_ = 0;
   int64_t cinc_ = 0;
   bool cv_ = false;
+  int64_t trk_ = 0;
   std::array<Cplx, 2> q0_{}, q1_{};
+
+  // detector window and sequencer
+  uint32_t wc_ = 0;
+  Sums acc_{};
+  bool par_last_ = false;
+  bool parity_ = false;
+  int seq_ = 0;
 
   // counter, frame lock, watchdog
   uint32_t cnt_ = 0;
@@ -134,7 +152,7 @@ class Tr {
   std::deque<Derot> derot_;
   std::deque<Emitted> emitted_;
   std::deque<Detect> detect_;
-  std::deque<LoopStep> loop_;
+  std::deque<Window> windows_;
 };
 
 }  // namespace osd_model

@@ -343,9 +343,11 @@ UpdOut Upd::step(const UpdIn& in) {
                    flights_.end());
     TapSet& h = x.h;
     if (x.pend.init) {
+      // the spike sits one tap later when the lane holds odd samples on symbol centres
+      int spike = centre_ + (in.ctx[c].ted_parity ? 1 : 0);
       h = TapSet{};
-      h[0][centre_] = Cplx(0x400000, 0);
-      h[3][centre_] = Cplx(0x400000, 0);
+      h[0][spike] = Cplx(0x400000, 0);
+      h[3][spike] = Cplx(0x400000, 0);
     }
     if (x.pend.orth) {
       // mirror about the centre tap, zero where 2C - k leaves the row

@@ -31,6 +31,7 @@ struct UpdCtxIn {
   Tag ref_tag;
   Cplx ref[2][2];  // [pick][pol]
   bool load_ok = false;
+  bool ted_parity = false;  // symbol-centre parity of the lane's osd_tr
 };
 
 struct UpdIn {
