@@ -60,7 +60,7 @@ module osd_tr_loop
   typedef logic signed [CINC_W-1:0] cinc_t;
   typedef logic signed [INC_W+1:0] wide_t;
 
-  logic parity_q;
+  logic                         parity_q;
 
   // ---------------------------------------------------------------------------
   // Detector sums and window
@@ -97,7 +97,8 @@ module osd_tr_loop
   logic signed [MANT_W-1:0] vec_im;
 
   osd_tr_det #(
-      .ACC_W(ACC_W)
+      .ACC_W (ACC_W),
+      .MANT_W(MANT_W)
   ) u_det (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -140,11 +141,11 @@ module osd_tr_loop
   // ---------------------------------------------------------------------------
   // Gain shifts
   // ---------------------------------------------------------------------------
-  logic       valid_g_q;
-  prop_t      prop_q;
-  inc_t       inc_q;
-  logic [4:0] gain_p;
-  logic [4:0] gain_i;
+  logic        valid_g_q;
+  prop_t       prop_q;
+  inc_t        inc_q;
+  logic  [4:0] gain_p;
+  logic  [4:0] gain_i;
 
   assign gain_p = narrow ? kp : kp_acq;
   assign gain_i = narrow ? ki : ki_acq;
@@ -157,10 +158,16 @@ module osd_tr_loop
     end
   end
 
+  // Unused windows scale nothing, kept apart so the shifts stay signed
   always_ff @(posedge clk) begin
     if (err_valid) begin
-      prop_q <= err_used ? (prop_t'(err) <<< PROP_SHIFT) >>> gain_p : '0;
-      inc_q  <= err_used ? (inc_t'(err) <<< INC_SHIFT) >>> gain_i : '0;
+      if (err_used) begin
+        prop_q <= (prop_t'(err) <<< PROP_SHIFT) >>> gain_p;
+        inc_q  <= (inc_t'(err) <<< INC_SHIFT) >>> gain_i;
+      end else begin
+        prop_q <= '0;
+        inc_q  <= '0;
+      end
     end
   end
 
@@ -238,19 +245,21 @@ module osd_tr_loop
       delta_q  <= '0;
       trk_q    <= '0;
       parity_q <= 1'b0;
-    end else if (restart) begin
-      integ_q  <= trk_q;
-      delta_q  <= DELTA_W'(restart_delta);
-      parity_q <= par_last;
     end else begin
-      if (update) begin
-        delta_q <= DELTA_W'(next_delta);
-      end
-      if (integrate) begin
-        integ_q <= INT_W'(next_integ);
-      end
       if (track && active) begin
         trk_q <= integ_q;
+      end
+      if (restart) begin
+        integ_q  <= trk_q;
+        delta_q  <= DELTA_W'(restart_delta);
+        parity_q <= par_last;
+      end else begin
+        if (update) begin
+          delta_q <= DELTA_W'(next_delta);
+        end
+        if (integrate) begin
+          integ_q <= INT_W'(next_integ);
+        end
       end
     end
   end
@@ -277,8 +286,7 @@ module osd_tr_loop
   assert property (p_integ_range);
 
   property p_trk_range;
-    @(posedge clk) disable iff (!rst_n)
-    (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
+    @(posedge clk) disable iff (!rst_n) (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
   endproperty
   a_trk_range :
   assert property (p_trk_range);
@@ -286,7 +294,9 @@ module osd_tr_loop
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_update_after_take;
-    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(take, 36);
+    @(posedge clk) disable iff (!rst_n) valid_g_q |-> $past(
+        take, 36
+    );
   endproperty
   a_update_after_take :
   assert property (p_update_after_take);
