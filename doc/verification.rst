@@ -138,6 +138,18 @@ are listed below.
        without the overflow
    * - ``llr_vs_model``, ``llr_vs_model_16qam``
      - every LLR and status beat against the model
+   * - ``acq_half_symbol_c0``, ``acq_half_symbol_c1``, ``acq_350_ppm_c0``,
+       ``acq_350_ppm_c1``
+     - lone acquisition within 32,768 symbols with the sampling phase half
+       a symbol off, and at +350 MHz with +100 ppm, QPSK and 16QAM
+   * - ``dark_return``
+     - a tracking leaf on noise beats for four superframes loses lock, is
+       in TRACK again within 32,768 symbols of its return at -100 ppm from
+       +100 ppm, and the streams of the three other contexts are
+       bit-identical to a run without the outage
+   * - ``acq_four_dgd_full``
+     - four at once on the default build within 65,536 symbols, one
+       subcarrier at a DGD of T/2 and +100 ppm
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
@@ -173,14 +185,15 @@ below. A figure in any document names the make target that measured it.
    * - lone acquisition
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
-       ``acq_lone_r2`` (RTL)
+       ``acq_lone_r2``, ``acq_half_symbol_c*``, ``acq_350_ppm_c*``,
+       ``dark_return`` (RTL)
    * - four at once
      - 65,536 symbols or fewer
      - ``make test-py`` (model), ``acq_four_full``, ``acq_four``,
-       ``acq_four_r1``, ``acq_four_r2`` (RTL)
+       ``acq_four_r1``, ``acq_four_r2``, ``acq_four_dgd_full`` (RTL)
    * - isolation
      - bit-identical LLR and status streams
-     - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``
+     - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``, ``dark_return``
 
 4 Invariants
 ============
@@ -224,9 +237,14 @@ The corner cases of the requirements and their tests are listed below.
    * - polarizations exchanged at the receiver
      - ``corner_xy_swap``
    * - DGD of T/2 at 0, 22.5 and 45 degrees and +100 and -100 ppm
-     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
-       ``acq_dgd_*`` (known issue 30), ``make test-py``
-       (``test_dgd_half_holds``)
+     - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``, and
+       their ``_b`` cases in ``make test-dgd``, which together run the
+       twelve cases of the matrix, ``acq_dgd_*`` (known issue 30),
+       ``make test-py``
+       (``test_dgd_half_holds``), ``test_osd_dgd_matrix.py``
+   * - a leaf that goes dark with noise beats and returns at another
+       sampling offset
+     - ``dark_return``
    * - a slip on a pilot
      - ``unit-osd_cpr``, ``corner_slip_pilot``
    * - a gap that splits a phase-search window
@@ -250,7 +268,9 @@ P = 8, 21 taps at the lead bound; three subcarriers, P = 2, 15 taps with
 the least lead; four subcarriers, P = 2, 9 taps with three-cycle slots).
 ``make test-sweep`` adds the five builds of ``dv/tests/sweep.list``, which
 bring 13, 17 and 19 taps. Every sweep build runs ``smoke`` and an
-acquisition to TRACK with every unit and the chained model checked. The
+acquisition to TRACK with every unit and the chained model checked.
+``make test-dgd`` runs the held-lock tests of the second half of the DGD
+matrix (``dv/tests/dgd.list``) on the reduced build, about 35 s each. The
 unit testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between
 them.
 
@@ -261,10 +281,10 @@ them.
      - Tests
    * - 4, 8, 11 (default)
      - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
-       ``ber_16qam_full``
+       ``ber_16qam_full``, ``acq_four_dgd_full``
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
-       ``corner``, ``resets``
+       ``corner``, ``resets``, ``dark_return``
    * - 2, 4, 7
      - every other top-level test
 

@@ -55,6 +55,8 @@ struct ActiveCfg {
   uint32_t dd_updates = 0;
   uint32_t slip_pilots = 0;
   uint32_t sync_thresh = 0;
+  uint32_t ted_window = 0;
+  uint32_t ted_det_shift = 0;
 };
 
 struct RegsOut {
@@ -110,6 +112,7 @@ class Regs {
     R_CMA_UPDATES,
     R_SYNC_UPDATES,
     R_SYNC_THRESH,
+    R_TED,
     R_STEPS_16QAM,
     R_COUNT
   };
