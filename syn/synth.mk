@@ -1,72 +1,107 @@
 # =============================================================================
-# synth.mk : Yosys synthesis and OpenSTA timing on ASAP7
+# synth.mk : hierarchical Yosys synthesis and OpenSTA timing on ASAP7
 # =============================================================================
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit synth-units
 
-FLOW_HOME    ?= /opt/orfs/flow
-SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYN_LIBS     := $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-                $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+FLOW_HOME      ?= /opt/orfs/flow
+SYN_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS       := $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# RAM macros, those the RAM wrapper instantiates
+SYN_MACROS     := $(sort $(shell grep -ow 'fake[a-z0-9]*_[0-9]*x[0-9]*' rtl/osd_ram_1r1w.sv))
+SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
+SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # -----------------------------------------------------------------------------
-# Build size and sources
+# Build size, units and limits
 # -----------------------------------------------------------------------------
-NSC          ?= 4
-P            ?= 8
-NTAPS        ?= 11
-SLOT_CYCLES  ?= 16
-LEAD         ?= 4
-UNIT         ?= osd_top
-SYN_ROOT     ?= $(CURDIR)
-SYN_EXTRA    ?= $(filter-out $(shell cat $(SYN_ROOT)/rtl/osd.f) rtl/osd_types.svh, \
-                  $(patsubst $(SYN_ROOT)/%,%,$(wildcard $(SYN_ROOT)/rtl/osd_*.sv)))
-SYN_PERIOD   ?= 2500
-SYN_ABC      ?= speed
+NSC            ?= 4
+P              ?= 8
+NTAPS          ?= 11
+SLOT_CYCLES    ?= 16
+LEAD           ?= 4
+UNIT           ?= osd_mimo
+SYN_PERIOD     ?= 2500
+SYN_UNITS      ?= osd_tr osd_mimo osd_cpr osd_demap osd_upd osd_acq osd_ctx osd_regs
 
-# Modules built once and kept as hierarchy, also inside a flattened unit
-SYN_KEEP     ?= osd_mimo_slice
+# Modules mapped with the one-pass ABC script, where the speed script does
+# not finish
+SYN_FAST       ?=
 
-# Units left as black boxes in the full build and linked from synth-unit runs
-SYN_STUBS    ?=
-SYN_NETLISTS ?= $(foreach u,$(SYN_STUBS),$(abspath $(BUILD))/synth/$(u)_nsc$(NSC)_p$(P)_t$(NTAPS)/netlist.v)
+# Address space of one Yosys or OpenSTA job, in bytes
+SYN_MEM        ?= 6000000000
 
 # osd_cfg_t is five packed 32-bit fields: nsc, p, ntaps, slot_cycles, lead
-syn_hex       = $(shell printf '%08x' $(1))
-SYN_CFG      := 160'h$(call syn_hex,$(NSC))$(call syn_hex,$(P))$(call syn_hex,$(NTAPS))$(call syn_hex,$(SLOT_CYCLES))$(call syn_hex,$(LEAD))
-SYN_NAME     ?= $(UNIT)_nsc$(NSC)_p$(P)_t$(NTAPS)
-SYN_OUT       = $(abspath $(BUILD))/synth/$(SYN_NAME)
+syn_hex         = $(shell printf '%08x' $(1))
+SYN_CFG        := 160'h$(call syn_hex,$(NSC))$(call syn_hex,$(P))$(call syn_hex,$(NTAPS))$(call syn_hex,$(SLOT_CYCLES))$(call syn_hex,$(LEAD))
+SYN_DIR        := $(abspath $(BUILD))/synth/nsc$(NSC)_p$(P)_t$(NTAPS)
+SYN_SOURCES    := rtl/osd.f $(shell cat rtl/osd.f)
 
-SYN_ENV       = TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) SYN_ROOT=$(SYN_ROOT) \
-                SYN_UNIT=$(UNIT) SYN_OUT=$(SYN_OUT) SYN_CFG="$(SYN_CFG)" \
-                SYN_PERIOD=$(SYN_PERIOD) SYN_ABC=$(SYN_ABC) SYN_LIBS="$(SYN_LIBS)" \
-                SYN_DONT_USE="$(SYN_DONT_USE)" SYN_EXTRA="$(SYN_EXTRA)" \
-                SYN_SDC=$(CURDIR)/syn/constraint.sdc \
-                SYN_STUBS="$(SYN_STUBS)" SYN_NETLISTS="$(SYN_NETLISTS)" \
-                SYN_KEEP="$(SYN_KEEP)"
-
-define syn_run
-	mkdir -p $(SYN_OUT)
-	$(SYN_ENV) /usr/bin/time -v -o $(SYN_OUT)/yosys.time \
-	  yosys -q -l $(SYN_OUT)/yosys.log -c $(CURDIR)/syn/synth.tcl
-	$(SYN_ENV) /usr/bin/time -v -o $(SYN_OUT)/sta.time \
-	  sta -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > $(SYN_OUT)/sta.log 2>&1
-	$(CURDIR)/syn/summary.sh $(SYN_OUT) | tee $(SYN_OUT)/summary.txt
-endef
+SYN_ENV         = TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) SYN_ROOT=$(CURDIR) \
+                  SYN_CFG="$(SYN_CFG)" SYN_PERIOD=$(SYN_PERIOD) \
+                  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+                  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_UNITS="$(SYN_UNITS)" \
+                  SYN_SDC=$(CURDIR)/syn/constraint.sdc SYN_DIR=$(SYN_DIR)
+syn_run         = /usr/bin/time -v -o $(1) prlimit --as=$(SYN_MEM)
 
 # -----------------------------------------------------------------------------
-# Full build, hierarchy kept
+# Targets
 # -----------------------------------------------------------------------------
-synth: override UNIT = osd_top
-synth:
-	$(syn_run)
+# synth times the top from the unit netlists, synth-unit one unit or any
+# module of the design alone
+synth: $(SYN_DIR)/osd_top/summary.txt
+
+synth-units: $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
+
+synth-unit: $(SYN_DIR)/$(UNIT)/summary.txt
 
 # -----------------------------------------------------------------------------
-# One unit cut out of osd_top, flattened but for SYN_KEEP
+# Elaboration, identical modules merged, one design file per unit
 # -----------------------------------------------------------------------------
-synth-unit:
-	$(syn_run)
+$(SYN_DIR)/design/shared.txt: $(SYN_SOURCES) syn/share.py
+	mkdir -p $(@D)
+	$(SYN_ENV) SYN_STEP=elab SYN_OUT=$(@D) $(call syn_run,$(@D)/yosys.time) \
+	  yosys -q -l $(@D)/yosys.log -c syn/synth.tcl
+	python3 syn/share.py $(@D)/elab.il $(@D)
+	rm -f $(@D)/elab.il
+
+$(SYN_DIR)/design/%.il: $(SYN_DIR)/design/shared.txt ;
+
+.PRECIOUS: $(SYN_DIR)/design/%.il $(SYN_DIR)/%/netlist.v
+
+# -----------------------------------------------------------------------------
+# Synthesis of one module and its submodules
+# -----------------------------------------------------------------------------
+$(SYN_DIR)/%/netlist.v: $(SYN_DIR)/design/%.il syn/synth.tcl
+	mkdir -p $(@D)
+	$(SYN_ENV) SYN_STEP=unit SYN_UNIT=$* SYN_OUT=$(@D) SYN_DESIGN=$< \
+	  SYN_FAST="$(SYN_FAST)" \
+	  $(call syn_run,$(@D)/yosys.time) yosys -q -l $(@D)/yosys.log -c syn/synth.tcl
+
+# -----------------------------------------------------------------------------
+# Timing of one module alone, and its timing model for the top
+# -----------------------------------------------------------------------------
+$(SYN_DIR)/%/summary.txt: $(SYN_DIR)/%/netlist.v syn/sta.tcl syn/summary.sh syn/paths.py \
+                          syn/constraint.sdc
+	$(SYN_ENV) SYN_UNIT=$* SYN_OUT=$(@D) SYN_MODELS= \
+	  $(call syn_run,$(@D)/sta.time) sta -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1
+	syn/summary.sh $(@D) > $@.tmp
+	mv $@.tmp $@
+	cat $@
+
+# -----------------------------------------------------------------------------
+# Top: the glue of osd_top timed with the models of every unit
+# -----------------------------------------------------------------------------
+$(SYN_DIR)/osd_top/summary.txt: $(SYN_DIR)/osd_top/netlist.v syn/sta.tcl syn/summary.sh \
+                                syn/paths.py syn/constraint.sdc \
+                                $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
+	$(SYN_ENV) SYN_UNIT=osd_top SYN_OUT=$(@D) \
+	  SYN_MODELS="$(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/model.lib)" \
+	  $(call syn_run,$(@D)/sta.time) sta -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1
+	syn/summary.sh $(@D) > $@.tmp
+	mv $@.tmp $@
+	cat $@

@@ -1,5 +1,5 @@
 # =============================================================================
-# synth.tcl : Yosys synthesis of osd or one unit on ASAP7
+# synth.tcl : Yosys elaboration and hierarchical synthesis on ASAP7
 # =============================================================================
 
 yosys -import
@@ -7,30 +7,13 @@ yosys -import
 # -----------------------------------------------------------------------------
 # Settings from synth.mk
 # -----------------------------------------------------------------------------
+set step      $::env(SYN_STEP)
 set root      $::env(SYN_ROOT)
-set unit      $::env(SYN_UNIT)
 set out       $::env(SYN_OUT)
-set cfg       $::env(SYN_CFG)
-set period    $::env(SYN_PERIOD)
 set libs      $::env(SYN_LIBS)
+set macros    $::env(SYN_MACRO_LIBS)
 set dont_use  $::env(SYN_DONT_USE)
-set extra     [expr {[info exists ::env(SYN_EXTRA)] ? $::env(SYN_EXTRA) : ""}]
-set stubs     [expr {[info exists ::env(SYN_STUBS)] ? $::env(SYN_STUBS) : ""}]
-set keep      [expr {[info exists ::env(SYN_KEEP)] ? $::env(SYN_KEEP) : ""}]
 set kogge     $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-
-set sources [list]
-set fh [open $root/rtl/osd.f r]
-foreach line [split [read $fh] "\n"] {
-  set name [string trim $line]
-  if {$name ne ""} {
-    lappend sources $root/$name
-  }
-}
-close $fh
-foreach name $extra {
-  lappend sources $root/$name
-}
 
 set lib_args [list]
 foreach lib $libs {
@@ -41,90 +24,110 @@ foreach cell $dont_use {
   lappend dont_use_args -dont_use $cell
 }
 
+proc list_modules {pattern} {
+  set names [list]
+  foreach name [split [string trim [tee -q -s result.string select -list-mod $pattern]] "\n"] {
+    if {$name ne ""} {
+      lappend names $name
+    }
+  }
+  return $names
+}
+
 # -----------------------------------------------------------------------------
-# Elaborate the top, then keep the requested unit
+# Elaboration of osd_top at the build size
 # -----------------------------------------------------------------------------
-# Units take their lane structs as type parameters, so a unit is elaborated
-# inside osd_top and cut out, which gives it the build's types and sizes.
+# The RAM macros are read as black boxes, so OSD_RAM_MACRO builds the large
+# RAMs as layout does. The design is written as it comes from slang, one
+# module per instance, and share.py merges the identical ones.
+if {$step eq "elab"} {
+  set sources [list]
+  set fh [open $root/rtl/osd.f r]
+  foreach line [split [read $fh] "\n"] {
+    set name [string trim $line]
+    if {$name ne ""} {
+      lappend sources $root/$name
+    }
+  }
+  close $fh
+
+  foreach lib $macros {
+    read_liberty -lib $lib
+  }
+  read_slang -D SYNTHESIS -D OSD_RAM_MACRO --keep-hierarchy --compat=vcs \
+    --ignore-assertions --top osd_top -G CFG=$::env(SYN_CFG) -I $root/rtl {*}$sources
+  setattr -unset init
+  hierarchy -check -top osd_top
+  write_rtlil $out/elab.il
+  return
+}
+
+# -----------------------------------------------------------------------------
+# One unit, or the glue of osd_top with every unit as a black box
+# -----------------------------------------------------------------------------
+# Every module is kept as a level of hierarchy, so a module repeated inside a
+# unit, and the lane units themselves, are mapped once.
+set unit $::env(SYN_UNIT)
 foreach lib $libs {
   read_liberty -lib $lib
 }
-read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-  --top osd_top -G CFG=$cfg -I $root/rtl {*}$sources
-setattr -unset init
-hierarchy -check -top osd_top
-
-# slang gives every instance its own module, so lanes 1 to NSC-1 are pointed
-# at the module of lane 0, which is then synthesized once.
-set lane0 {osd_lane$osd_top.g_lane[0].u_lane}
-foreach m [split [string trim [tee -q -s result.string select -list-mod osd_lane*]] "\n"] {
-  if {$m ne "" && $m ne $lane0} {
-    chtype -map $m $lane0 osd_top
+read_rtlil $::env(SYN_DESIGN)
+hierarchy -check -top $unit
+if {$unit eq "osd_top"} {
+  foreach name $::env(SYN_UNITS) {
+    blackbox $name
   }
+  hierarchy -check -top $unit
 }
-hierarchy -top osd_top
+tee -q -o $out/modules.txt ls
 
-# Modules named in SYN_KEEP are built once and kept as hierarchy, also in a
-# flattened unit. Their instances must all have the same parameters.
-foreach name $keep {
-  set first ""
-  foreach m [lsort [split [string trim [tee -q -s result.string select -list-mod "$name\$*"]] "\n"]] {
-    if {$m eq ""} {
-      continue
-    }
-    if {$first eq ""} {
-      set first $m
-    }
-    chtype -map $m $name
-  }
-  if {$first ne ""} {
-    yosys rename $first $name
-    setattr -mod -set keep_hierarchy 1 $name
-  }
-}
-hierarchy -top osd_top
+set synth_args [list -top $unit -booth -noabc -extra-map $kogge]
+synth {*}$synth_args -run :coarse
 
-# Units named in SYN_STUBS are left as black boxes under their plain names,
-# to be linked with their own netlists from synth-unit.
-foreach stub $stubs {
-  foreach m [split [string trim [tee -q -s result.string select -list-mod "$stub\$*"]] "\n"] {
-    if {$m ne ""} {
-      chtype -map $m $stub
-      yosys rename $m $stub
-      blackbox $stub
+# Instances of every module under the unit
+proc count_instances {parent modules} {
+  global instances
+  dict incr instances $parent
+  foreach child $modules {
+    foreach cell [split [string trim [tee -q -s result.string select -list $parent/t:$child]] "\n"] {
+      if {$cell ne ""} {
+        count_instances $child $modules
+      }
     }
   }
 }
-hierarchy -top osd_top
+set modules [list_modules *]
+set instances [dict create]
+count_instances $unit $modules
 
-if {$unit ne "osd_top"} {
-  set found ""
-  foreach m [lsort [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]] {
-    if {$m eq $unit || [string match "$unit\$*" $m]} {
-      set found $m
-      break
+# Multipliers before Booth mapping, by module and width. A constant operand
+# is a multiplier that could be shifts and adds.
+opt_expr
+opt_clean
+wreduce
+opt_clean
+set fh [open $out/multipliers.txt w]
+foreach module $modules {
+  set text [tee -q -s result.string dump $module/t:\$mul]
+  foreach cell [regexp -all -inline {cell \$mul .*?\n  end} $text] {
+    regexp {A_WIDTH (\d+)} $cell -> a_width
+    regexp {B_WIDTH (\d+)} $cell -> b_width
+    set const ""
+    foreach port {A B} {
+      if {[regexp "connect \\\\$port \\d+'\[01xz\]+\n" $cell]} {
+        set const "constant $port"
+      }
     }
+    puts $fh [format "%-32s %4d  %3d x %-3d %s" $module [expr {[dict exists $instances $module] ? [dict get $instances $module] : 0}] \
+      $a_width $b_width $const]
   }
-  if {$found eq ""} {
-    error "unit $unit not found under osd_top"
-  }
-  hierarchy -top $found
-  yosys rename $found $unit
 }
+close $fh
 
-# -----------------------------------------------------------------------------
-# Generic synthesis
-# -----------------------------------------------------------------------------
-# A unit is flattened but for the modules of SYN_KEEP, the full build keeps
-# every module so each lane module is mapped once and counted per unit.
-set synth_args [list -booth -noabc -extra-map $kogge]
-if {$unit ne "osd_top"} {
-  lappend synth_args -flatten
-}
-synth -top $unit {*}$synth_args -run :fine
+synth {*}$synth_args -run coarse:fine
 
-# Memories left here are mapped to flops below; the layout flow takes any
-# over 4,096 bits only as a macro.
+# Memories left here are built from flops. The layout flow takes any over
+# 4,096 bits only as a macro.
 set fh [open $out/memories.txt w]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} {
@@ -139,7 +142,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
 }
 close $fh
 
-synth -top $unit {*}$synth_args -run fine:
+synth {*}$synth_args -run fine:
 chformal -remove
 delete t:\$print
 opt -purge
@@ -155,13 +158,21 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-# Yosys's own script maps in one pass and is kept for units too large for
+
+# Yosys's own script maps in one pass and is kept for modules too large for
 # the flow's speed script, which repeats its mapping five times.
-if {[info exists ::env(SYN_ABC)] && $::env(SYN_ABC) eq "fast"} {
-  abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period
-} else {
-  abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args \
-    {*}$dont_use_args -constr $out/abc.constr -D $period
+set period $::env(SYN_PERIOD)
+set fast [list]
+foreach name $::env(SYN_FAST) {
+  if {[llength [list_modules $name]] > 0} {
+    lappend fast $name
+  }
+}
+set speed_modules [concat * {*}[lmap name $fast {list $name %d}]]
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args \
+  {*}$dont_use_args -constr $out/abc.constr -D $period {*}$speed_modules
+if {[llength $fast] > 0} {
+  abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period {*}$fast
 }
 
 splitnets
@@ -173,7 +184,7 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 # -----------------------------------------------------------------------------
 # Reports and netlist
 # -----------------------------------------------------------------------------
-tee -o $out/check.txt check
-tee -o $out/stat.txt stat {*}$lib_args
+tee -q -o $out/check.txt check
+tee -q -o $out/stat.txt stat {*}$lib_args
 check -assert -mapped
 write_verilog -noattr -nohex -nodec $out/netlist.v
