@@ -14,7 +14,6 @@ import sys
 source, target = sys.argv[1:3]
 
 # Split into modules, each with the attribute lines before it
-head = ""
 modules = {}
 pending = []
 current = None
@@ -30,7 +29,6 @@ for line in open(source).read().splitlines(keepends=True):
         if line.rstrip() == "end":
             current = None
     else:
-        head += "".join(pending) + line
         pending = []
 modules = {name: "".join(lines) for name, lines in modules.items()}
 
@@ -89,6 +87,30 @@ for base, digests in variants.items():
     for index, digest in enumerate(digests):
         final[digest] = base if len(digests) == 1 else f"{base}_{index}"
 
+# Generated names numbered in order within their module, so a module's text
+# does not depend on what the front end elaborated before it
+def number_names(body):
+    names = {}
+
+    def number(match):
+        return names.setdefault(match.group(0), f"$g{len(names)}")
+
+    token = re.compile(r'(?<![^\s{"])\$[^\s"]+')
+
+    lines = []
+    for line in body.splitlines(keepends=True):
+        if line.lstrip().startswith("attribute "):
+            lines.append(line)
+            continue
+        cell = re.match(r"(\s*cell \S+ )(\S+)(\n)$", line)
+        if cell:
+            line = cell.group(1) + token.sub(number, cell.group(2)) + cell.group(3)
+        else:
+            line = token.sub(number, line)
+        lines.append(line)
+    return "".join(lines)
+
+
 # Merged bodies, children renamed
 bodies = {}
 for name in order:
@@ -99,7 +121,7 @@ for name in order:
                   flags=re.M)
     body = cell_type.sub(
         lambda m: m.group(1) + final.get(m.group(2), m.group(2)) + m.group(3), body)
-    bodies[final[digest]] = body.rstrip("\n") + "\n"
+    bodies[final[digest]] = number_names(body.rstrip("\n") + "\n")
 uses = {final[digest_of[name]]: {final[digest_of[child]] for child in children[name]}
         for name in order}
 
@@ -113,7 +135,7 @@ for top in bodies:
         if name not in wanted:
             wanted.append(name)
             stack.extend(sorted(uses[name]))
-    text = head.rstrip("\n") + "\n" + "".join(bodies[name] for name in reversed(wanted))
+    text = "".join(bodies[name] for name in reversed(wanted))
     path = f"{target}/{top.lstrip(chr(92))}.il"
     try:
         same = open(path).read() == text
