@@ -11,22 +11,30 @@ ASAP7 RVT standard cells and timed with OpenSTA at the slow corner (SS,
 synthesis and before placement, with ideal clocks and no wire load, so they
 show the logic depth of each pipeline stage and not the final layout.
 
-Every unit takes its lane structs as type parameters, so a unit cannot be
-elaborated alone. ``make synth-unit`` elaborates ``osd_top`` at the requested
-size, keeps the first instance of the unit (lane 0 for a lane unit) and
-synthesizes it flattened. ``make synth`` keeps the hierarchy and points every
-lane at the module of lane 0, so the lane is synthesized once.
+The full size is synthesized hierarchically. The design is elaborated once
+at the build size with ``OSD_RAM_MACRO`` defined, so the capture RAM of
+``osd_upd`` and the periodogram RAM of ``osd_acq`` are register-file macros
+as in layout. The front end gives every instance its own module, and
+``syn/share.py`` then merges the modules whose bodies are identical. Every
+lane is therefore one module, and so is every module repeated inside a unit
+(the MIMO slices, the symbol slices of ``osd_demap``, the lanes and sums of
+``osd_upd``, the FFT stages and correlator lanes of ``osd_acq``, the
+test-phase metrics of ``osd_cpr``). Each unit is then synthesized as its own
+job with every level of its hierarchy kept, so each merged module is mapped
+once.
 
-Modules named in ``SYN_KEEP`` are treated the same way in both targets.
-Every instance is pointed at one module, which is kept as a level of
-hierarchy and mapped once, also inside a flattened unit. The default is
-``osd_mimo_slice``, so the 2P slices of ``osd_mimo`` are built as one.
+``osd_top`` and ``osd_lane`` hold only wiring and the reset synchronizer.
+They are synthesized with the eight units as black boxes, and OpenSTA times
+this glue netlist with a timing model of each unit, written from the unit's
+own netlist and timing. The paths that cross unit boundaries and the ports
+of the block are timed this way, while the paths inside a unit are timed in
+the unit's own run.
 
 2 Constraints
 =============
 
-The constraints are in ``syn/constraint.sdc`` and are the same for the full
-build and for every unit alone. Times are in picoseconds.
+The constraints are in ``syn/constraint.sdc`` and are the same for the top
+and for every unit alone. Times are in picoseconds.
 
 .. list-table:: Timing constraints
    :header-rows: 1
@@ -49,6 +57,13 @@ so recovery and removal checks are switched off in the synthesis report and
 are left to the layout run. Hold is reported with ideal clocks and is fixed
 in layout.
 
+A unit alone sees the port delays of the block on its own ports, which is
+far from the real budget of an internal port. Its run therefore reports the
+paths between registers and RAM macros (path group ``clk``) apart from the
+paths through its ports (groups ``in2reg``, ``reg2out`` and ``in2out``). The
+register-to-register figure of a unit is the one the clock must meet, and
+the paths through unit ports are judged in the run of the top.
+
 3 Flow
 ======
 
@@ -61,18 +76,25 @@ The synthesis steps follow the OpenROAD flow scripts for ASAP7 with
    * - Step
      - Command
    * - Elaboration
-     - ``read_slang --keep-hierarchy --ignore-assertions -D SYNTHESIS``
+     - ``read_slang --keep-hierarchy --ignore-assertions -D SYNTHESIS -D OSD_RAM_MACRO``
+   * - Module merging
+     - ``syn/share.py``, one design file per module
    * - Generic synthesis
-     - ``synth -booth -noabc -extra-map lcu_kogge_stone.v``
+     - ``synth -booth -noabc -extra-map lcu_kogge_stone.v``, hierarchy kept
    * - Flop mapping
      - ``dfflibmap`` on the SS libraries, platform dont-use list
    * - Logic mapping
-     - ``abc`` with the flow's speed script and ``-D 2500``
-   * - Timing
-     - OpenSTA, SS libraries, register data pins and outputs
+     - ``abc`` with the flow's speed script and ``-D 2500``, per module
+   * - Timing of a unit
+     - OpenSTA, SS libraries and macro libraries, then ``write_timing_model``
+   * - Timing of the top
+     - OpenSTA on the glue netlist with the timing model of every unit
 
 The make targets and their variables are listed below. Results go to
-``$(BUILD)/synth/<unit>_nsc<NSC>_p<P>_t<NTAPS>``.
+``$(BUILD)/synth/nsc<NSC>_p<P>_t<NTAPS>/<module>``. Each unit is its own
+make target, so ``make -j2 synth`` runs two units at a time and times the
+top when all of them are done. A unit whose design file has not changed
+since its last run is not synthesized again.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -80,249 +102,287 @@ The make targets and their variables are listed below. Results go to
    * - Target
      - Measures
    * - ``make synth``
-     - full build, hierarchy kept
+     - every unit, the glue of ``osd_top``, and the top timed as a whole
+   * - ``make synth-units``
+     - every unit alone
    * - ``make synth-unit UNIT=osd_mimo``
-     - one unit alone, flattened
+     - one unit, or any merged module (``UNIT=osd_mimo_slice``)
    * - ``NSC=1 P=2 NTAPS=7``
      - build size (defaults 4, 8 and 11)
-   * - ``SYN_ABC=fast``
-     - one-pass ABC mapping for units too large for the speed script
-   * - ``SYN_STUBS="osd_tr ..."``
-     - full build with the named units linked from their own runs
-   * - ``SYN_KEEP="osd_mimo_slice ..."``
-     - modules built once and kept as hierarchy (default ``osd_mimo_slice``)
+   * - ``SYN_FAST="osd_tr_interp ..."``
+     - modules mapped with Yosys's one-pass ABC script
+   * - ``SYN_MEM=6000000000``
+     - address-space limit of each Yosys and OpenSTA job, in bytes
+
+Each run writes ``summary.txt`` with the figures of section 4,
+``multipliers.txt`` with every multiplier before Booth mapping (module,
+instances in the unit, operand widths, constant operands),
+``memories.txt`` with the memories built from flops, and the path reports.
 
 4 Results per unit
 ==================
 
 Each unit was synthesized alone at the default size (four subcarriers,
 P = 8, 11 taps, 16 slot cycles, lead 4) and timed at 2,500 ps at the slow
-corner. The lane units (``osd_tr``, ``osd_mimo``, ``osd_demap``) and
-``osd_regs`` are the committed RTL, ``osd_ctx`` the committed RTL before its
-latest changes. ``osd_mimo`` was run with its slices kept as one module
-(``SYN_KEEP`` default) and the other units flattened. Cells are mapped
-standard cells, area is the cell area in square micrometres and slack is
-the worst setup slack over register data pins and outputs. Run time is the
-wall-clock time of Yosys and its peak resident memory, both from
-``yosys.time``. The results are listed below, each with the target that
-measured it.
+corner. The commit is the last one that changed the unit's RTL in the
+synthesized tree. Cells are the mapped standard cells and macros of one
+instance, submodules included, and area is their area in square
+micrometres. RAM bits are the bits of the register-file macros, and of any
+memory built from flops. The first slack is the worst over the paths
+between registers and macros, the second the worst over every path with the
+port delays of section 2 on the unit's own ports. Run times are wall-clock
+times on a shared machine, and peak memory is the peak resident memory of
+the job. The results are listed below.
 
-.. list-table:: Synthesis results at WC, 2,500 ps
+.. list-table:: Synthesis results per unit at WC, 2,500 ps
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Make target
      - Cells
-     - Area
+     - Area (um2)
      - Flops
-     - Worst slack (ps)
+     - RAM bits
+     - Slack, registers (ps)
+     - Slack, with ports (ps)
      - Yosys run time, peak memory
-   * - ``osd_mimo``
-     - ``make synth-unit UNIT=osd_mimo``
-     - 1,140,729
-     - 136,891
-     - 42,076
-     - +287.0
-     - 28 min 27 s, 1,973 MB
-   * - ``osd_tr_interp``
-     - ``make synth-unit UNIT=osd_tr_interp SYN_ABC=fast``
-     - 192,411
-     - 24,647
-     - 11,822
-     - +825.9
-     - 9 min 45 s, 1,286 MB
-   * - ``osd_demap``
-     - ``make synth-unit UNIT=osd_demap``
-     - 91,857
-     - 11,812
-     - 7,114
-     - +1,002.5
-     - 13 min 54 s, 708 MB
-   * - ``osd_ctx``
-     - ``make synth-unit UNIT=osd_ctx``
-     - 9,238
-     - 1,175
-     - 1,134
-     - +868.5
-     - 1 min 11 s, 328 MB
-   * - ``osd_regs``
-     - ``make synth-unit UNIT=osd_regs``
-     - 8,972
-     - 1,241
-     - 1,578
-     - +920.5
-     - 0 min 49 s, 328 MB
+     - OpenSTA run time, peak memory
    * - ``osd_tr``
-     - ``make synth-unit UNIT=osd_tr``
+     - ``0d93b93``
+     - ``make synth-unit UNIT=osd_tr SYN_FAST=osd_tr_interp``
      - not finished
-     -
-     -
+     - 
+     - 
+     - 
      - not timed
-     - stopped after 60 min in mapping, 511,343 generic cells
+     - 
+     - 
+     - 
+   * - ``osd_mimo``
+     - ``98db23c``
+     - ``make synth-unit UNIT=osd_mimo``
+     - 1,136,279
+     - 136,232
+     - 42,076
+     - 0
+     - +349.6
+     - +349.6
+     - 12 min 45 s, 479 MB
+     - 4 min 8 s, 4,032 MB
+   * - ``osd_cpr``
+     - ``11d9cb3``
+     - ``make synth-unit UNIT=osd_cpr``
+     - not finished
+     - 
+     - 
+     - 
+     - not timed
+     - 
+     - 
+     - 
+   * - ``osd_demap``
+     - ``5997de9``
+     - ``make synth-unit UNIT=osd_demap``
+     - 105,024
+     - 13,230
+     - 7,244
+     - 136 in flops
+     - +961.8
+     - +889.7
+     - 3 min 2 s, 188 MB
+     - 1 min 7 s, 517 MB
    * - ``osd_upd``
+     - ``280bd08``
      - ``make synth-unit UNIT=osd_upd``
      - not finished
-     -
-     -
+     - 
+     - 
+     - 
      - not timed
-     - stopped after 76 min 50 s in ABC, 7,070 MB
+     - 
+     - 
+     - 
    * - ``osd_acq``
+     - ``205e25f``
      - ``make synth-unit UNIT=osd_acq``
      - not finished
-     -
-     -
+     - 
+     - 
+     - 
      - not timed
-     - stopped after 32 min 21 s in ABC, 6,443 MB
+     - 
+     - 
+     - 
+   * - ``osd_ctx``
+     - ``d7c4ee0``
+     - ``make synth-unit UNIT=osd_ctx``
+     - 9,779
+     - 1,235
+     - 1,142
+     - 0
+     - +1,415.1
+     - +963.3
+     - 1 min 38 s, 179 MB
+     - 0 min 44 s, 183 MB
+   * - ``osd_regs``
+     - ``bd76d7f``
+     - ``make synth-unit UNIT=osd_regs``
+     - 8,766
+     - 1,268
+     - 1,674
+     - 0
+     - +1,953.2
+     - +965.3
+     - 0 min 47 s, 169 MB
+     - 0 min 30 s, 178 MB
+
+The flow's speed script maps every module but ``osd_tr_interp``. There the
+speed script ran 29 minutes in ABC without finishing, after 21 minutes for
+``osd_tr_nco``, so that module is mapped with Yosys's one-pass script
+(``SYN_FAST=osd_tr_interp``). Its timing is a little pessimistic as a
+result.
+
+``osd_tr`` is the Gardner-detector version of the unit. A version with a
+clock-tone matrix detector is being designed, and it will need its own run.
+
+The ``osd_cpr`` of the landing before the restructuring was started as well
+and stopped after 12 minutes in generic synthesis, so that the restructured
+unit could take its place. Its multiplier report counted 960 test-phase
+products with a constant operand per lane, twice the number of the
+restructured unit.
+
+5 Contents against the specification
+====================================
+
+The specification fixes the arithmetic and the state of every unit, and the
+table below sets what it requires next to what was built, per instance of
+the unit. Required multipliers are counted from the unit specifications and
+the architecture budgets (section 9 of the architecture), built multipliers
+are those left by ``wreduce`` before Booth mapping, from ``multipliers.txt``
+of the unit's run, except ``osd_mimo`` whose run predates that report and
+whose products are counted from the RTL. A width is given as the two operand
+widths in bits.
+
+.. list-table:: Arithmetic and storage per unit instance
+   :header-rows: 1
+
+   * - Unit
+     - Multipliers required
+     - Multipliers built
+     - Storage required
+     - Storage built
+   * - ``osd_tr``
+     - 192 Farrow products (three Horner steps for each of 64 sample
+       components), 32 complex derotation products, 32 Gardner products
+     - 192 (128 of 15 x 9, 64 of 14 x 9), 128 of 9 x 12 (derotation in
+       four-product form), 32 of 11 x 10
+     - elastic buffer
+     - not synthesized
+   * - ``osd_mimo``
+     - 352 complex products (4 P NTAPS)
+     - 1,056 real products in three-product form (352 of 10 x 12, 704 of
+       9 x 13)
+     - two tap banks (2,112 bits), sample history (360 bits)
+     - 42,076 flops, of which 37,632 are the pipeline of the 16 slices
    * - ``osd_cpr``
-     - ``make synth-unit UNIT=osd_cpr``
-     - not run
-     -
-     -
-     - not timed
-     -
+     - 16 test phases for each of 16 symbol positions and polarizations,
+       fourth power for Viterbi-Viterbi, 96 complex tracker products, 16
+       complex derotation products
+     - 480 products with a constant operand (30 for each of the 16 test-phase
+       metric instances, 12 x 6 to 12 x 11), 96 squares (11 x 11 and 8 x 8),
+       288 tracker products in three-product form (12 x 17, 16 x 13), 64 of
+       12 x 12 (derotation in four-product form), 16 of 12 x 12 (output),
+       68 gradient products (12 x 14, 13 x 13)
+     - window line of the phase search
+     - not synthesized
+   * - ``osd_demap``
+     - LLR scale products and symbol energies of 16 symbol positions
+     - 96 (64 of 14 x 9, 32 of 12 x 12)
+     - accumulators and counters
+     - 7,244 flops, no RAM
+   * - ``osd_upd``
+     - 176 complex products per update (16 NTAPS), 44 complex rotation
+       products of apply-frequency, error products
+     - 528 of 16 x 11 and 10 x 17 (three-product form), 132 rotation
+       products (16 x 16, 17 x 16), 24 error and step products of 16 x 16,
+       88 squares of 12 x 12 for the tap energy, 11 with a constant operand
+     - master taps of four contexts (8,448 bits), capture RAM of 80 words of
+       880 bits (70,400 bits)
+     - not synthesized
+   * - ``osd_acq``
+     - fourth power of P samples, 256-point FFT at P samples per cycle, periodogram power, header correlation by counts (no products)
+     - not synthesized
+     - periodogram of 256 bins, 32 words of 248 bits (7,936 bits)
+     - not synthesized
+   * - ``osd_ctx``
+     - none
+     - none
+     - lock state of four contexts, slot table
+     - 1,142 flops
+   * - ``osd_regs``
+     - none
+     - none
+     - registers and shadow registers
+     - 1,674 flops
 
-``osd_cpr`` was not run and ``osd_tr`` was not run again, because the two
-runs above took the time that was available. Each run was started alone
-under ``taskset -c 4-7`` with a 12 GB limit on virtual memory and stopped
-by hand.
+The capture RAM of ``osd_upd`` is 80 words deep and is built from 14
+register files of 128 words by 64 bits, so 44,288 of its 114,688 macro bits
+are never used. The periodogram RAM of ``osd_acq`` is six register files of
+32 words by 46 bits (8,832 bits for 7,936). The ROMs that Yosys finds in the
+sine and cosine tables and in the demapper's logarithm tables are constant
+tables mapped to logic and are not counted as RAM.
 
-4.1 Runs stopped in mapping
----------------------------
+Logic that the specification does not need is listed below. Each item is
+for the owner of the unit to decide.
 
-The ``osd_upd`` and ``osd_acq`` runs passed every generic step and flop
-mapping and were stopped in the ABC mapping, which held 1,981,148 and
-837,913 generic gates in one flat netlist. No cell count, area or path is
-known for either unit. The time of each step is listed below, read from the
-log while the runs went on, so the times are accurate to about five
-minutes.
-
-.. list-table:: Synthesis steps at the default size, time from the start
+.. list-table:: Logic beyond the specification
    :header-rows: 1
 
-   * - Step
-     - ``osd_upd``
-     - ``osd_acq``
-   * - Elaboration of ``osd_top``, coarse generic synthesis, memory report
-     - 13 min
-     - 10 min
-   * - Fine generic synthesis up to ``techmap``
-     - 30 min
-     - 11 min
-   * - ``techmap``
-     - 35 min
-     - 13 min
-   * - Flop mapping (``dfflibmap``) and the optimization after it
-     - 70 min
-     - 24 min
-   * - ABC with the speed script, stopped
-     - 77 min
-     - 32 min
-   * - Peak memory of Yosys
-     - 7,070 MB
-     - 6,443 MB
+   * - Unit
+     - Logic
+     - Size
+   * - ``osd_cpr``
+     - The test-phase products of the phase search are general multipliers
+       with a constant operand. The 15 distinct constants of the 16 test
+       phases could be shifts and adds (canonical signed digits).
+     - 480 products of 12 bits by 6 to 11 bits per lane
+   * - ``osd_cpr``
+     - The derotation and output products use the four-product form of a
+       complex product, where the rest of the design uses three.
+     - 80 products of 12 x 12 per lane, 20 of them avoidable
+   * - ``osd_tr``
+     - The derotator uses the four-product form of a complex product.
+     - 128 products of 9 x 12 per lane, 32 of them avoidable
+   * - ``osd_upd``
+     - The capture RAM depth (80) rounds up to the 128-word register file.
+       A 64-word and a 32-word macro side by side, or a depth of 64 if the
+       pairing allows it, would fit.
+     - 44,288 unused macro bits
+   * - ``osd_upd``
+     - The apply-frequency rotation index and the centroid moment multiply
+       by the constant tap offset with general multipliers.
+     - 11 small multipliers
 
-4.2 osd_upd contents
---------------------
+6 Full build
+============
 
-The size comes from the arithmetic of one update per cycle and of the tap
-rotation, and from the capture RAM. The main contents are listed below,
-counted from the RTL.
+``make synth`` runs every unit of section 4, synthesizes the glue of
+``osd_top`` and ``osd_lane`` with the units as black boxes, and times the
+top with the timing model of every unit. The run of the top has not been made yet, because ``osd_tr``, ``osd_cpr``,
+``osd_upd`` and ``osd_acq`` had not all finished when these figures were
+taken, so the block as a whole has no slack figure yet. With two jobs at a
+time on a shared machine, the units take about two hours (section 4), and
+the glue and the timing of the top take a few minutes more.
 
-.. list-table:: osd_upd contents at the default size
-   :header-rows: 1
+7 Worst paths
+=============
 
-   * - Part
-     - Count
-   * - 16 x 10 multipliers, output and gradient products
-     - 704
-   * - 16 x 16 multipliers, tap rotation (176), squares and error products (24)
-     - 200
-   * - 12 x 12 squares of the rounded taps
-     - 88
-   * - Capture RAM, 80 words of 880 bits, flops in this target
-     - 70,400 bits
-   * - Master taps, four contexts
-     - 8,448 flops
-   * - Sine and cosine tables, 256 x 16 each
-     - 22
+No path between registers fails in the units that finished. The worst path
+of each unit is listed below, with its start and end named by the RTL
+register (the mapped netlist names its flops after their input logic).
 
-The capture RAM is a register file in layout (``OSD_RAM_MACRO``), but the
-synthesis scripts do not define that macro, so the RAM is built here from
-flops and a read multiplexer of 880 bits by 80 words.
-
-4.3 osd_acq tables
-------------------
-
-The memory report of ``osd_acq`` holds 11 read-only memories of 256 words
-by 32 bits (8,192 bits each), one per read of the twiddle table in
-``osd_acq_fft`` and ``osd_acq_sdf``. The generic synthesis turns each into
-logic, but the layout flow checks memories against its 4,096-bit limit
-before that step, so these tables must be split, narrowed or allowed for in
-the layout configuration before ``osd_acq`` goes to layout.
-
-4.4 osd_mimo by module
-----------------------
-
-The ``osd_mimo`` figures split into the top module and its 16 slices as
-listed below. The top module holds the tap banks, the sample history, the
-window export and the shared pre-added terms. The reduced build (one
-subcarrier, P = 2, 7 taps) is given for scale and was measured with
-``make synth-unit UNIT=osd_mimo NSC=1 P=2 NTAPS=7``.
-
-.. list-table:: osd_mimo by module at WC, 2,500 ps
-   :header-rows: 1
-
-   * - Build
-     - Module
-     - Instances
-     - Cells each
-     - Area each
-     - Flops each
-   * - default
-     - ``osd_mimo_slice``
-     - 16
-     - 69,737
-     - 8,322
-     - 2,352
-   * - default
-     - ``osd_mimo`` without slices
-     - 1
-     - 24,937
-     - 3,742
-     - 4,444
-   * - default
-     - ``osd_mimo``, one lane
-     - 1
-     - 1,140,729
-     - 136,891
-     - 42,076
-   * - reduced
-     - ``osd_mimo_slice``
-     - 4
-     - 44,555
-     - 5,342
-     - 1,550
-   * - reduced
-     - ``osd_mimo``, one lane
-     - 1
-     - 192,782
-     - 23,426
-     - 8,316
-
-The worst ``osd_mimo`` path runs from the bank select of the tap-reading
-stage through the tap multiplexer and the tap pre-add into a slice
-multiplier. Every tap bit there drives the multipliers of eight slices and
-is not buffered before placement, so this path is the first to check after
-layout. The reduced build times at +642.1 ps. STA of the default build took
-2 min 27 s and 4,113 MB.
-
-4.5 Worst paths
----------------
-
-No setup path fails in the units that finished. The worst path of each is
-given below.
-
-.. list-table:: Worst setup paths
+.. list-table:: Worst register-to-register setup path per unit
    :header-rows: 1
 
    * - Unit
@@ -330,65 +390,86 @@ given below.
      - End
      - Logic
      - Slack (ps)
-   * - ``osd_tr_interp``
-     - input ``win_beat``
-     - ``step_a_q``
-     - position compare of the window step
-     - +825.9
    * - ``osd_mimo``
      - ``stage_tag[1].bank``
-     - ``u_slice.prod_by_re``
-     - bank select of the taps, tap pre-add, 10 x 13 multiply
-     - +287.0
+     - ``u_slice.prod_by_re`` (slice ``g_out[1].g_sym[4]``)
+     - bank select of the 2 x 44 taps, tap pre-add, 9 x 13 multiply
+     - +349.6
    * - ``osd_demap``
-     - ``u_sym.scale_q``
-     - ``u_sym.product_q``
-     - scale multiply, flop shared by all 16 symbol slices
-     - +1,002.5
+     - stage-1 beat flags
+     - ``weight_s2``
+     - payload weight of 16 symbols summed in one stage
+     - +961.8
    * - ``osd_ctx``
-     - input ``ctx_cfg``
-     - output ``ctl``
-     - combinational control decode
-     - +868.5
+     - ``u_sched`` slot decision
+     - ``g_fsm[0].u_fsm`` state
+     - slot grant into the lock state machine
+     - +1,415.1
    * - ``osd_regs``
-     - input ``paddr``
-     - output ``prdata``
-     - combinational APB read multiplexer
-     - +920.5
+     - APB access register
+     - global register word
+     - address decode and write enable
+     - +1,953.2
 
-Hold is negative (-18.9 ps) on paths from input ports straight into flops,
-because the minimum input delay (50 ps) is below the clock uncertainty plus
-the flop hold time. These paths are repaired by the layout flow.
+The paths through unit ports are timed in the run of the top (section 6).
+In the runs of the units alone, where every port carries the block's port
+delays, the worst of them was +889.7 ps (``osd_demap``), so none is near the
+limit.
 
-5 Full build
-============
+Hold is negative (about -19 ps) on paths from input ports straight into
+flops, because the minimum input delay (50 ps) is below the clock
+uncertainty plus the flop hold time. These paths are repaired by the layout
+flow.
 
-``make synth`` was run on the full default build with the lane and the
-MIMO slices each built once (``SYN_KEEP`` default). Elaboration, the coarse
-generic synthesis and the memory report finished after 31 minutes at a
-peak of 3.1 GB. The run was stopped after 59 minutes in the technology
-mapping of the generic synthesis (the ``techmap`` step before flop mapping
-and ABC), when its memory passed 11 GB, so it gives no cell counts or
-paths per unit. Every other repeated module (the symbol slices of
-``osd_demap`` and the sums of ``osd_upd``, for example) is still mapped
-once per instance in this target.
-
-``make synth SYN_STUBS="<units>"`` leaves the named units as black boxes
-and links their ``synth-unit`` netlists for timing. It has not been run,
-because it needs a netlist of every large unit and none exists for
-``osd_tr``, ``osd_upd`` or ``osd_cpr``. The full build therefore has no
-figure yet.
-
-6 Layout split
+8 Layout split
 ==============
 
-The figures above decide the split for ``make pnr``. ``osd_mimo`` and
-``osd_tr`` (its interpolator alone is 192,000 cells) are each far above
-40,000 cells at the default size and go to
-layout at the reduced size (one subcarrier, P = 2, 7 taps) or alone.
-``osd_mimo`` holds 1.14 million cells per lane at the default size, and one
-of its slices alone (70,000 cells) is above the limit too.
-``osd_upd`` reached ABC with about two million generic gates and is far
-above the limit as well.
-``osd_demap`` at 92,000 cells is also above the limit at full size, while
-``osd_ctx`` and ``osd_regs`` fit in one layout run together.
+The cell counts per instance below decide the split for ``make pnr``, whose
+limit is about 40,000 cells per run. They are the counts of section 4 and of
+the merged modules inside each unit, from the same runs.
+
+.. list-table:: Cells per instance for the layout split
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells per instance
+     - Largest modules inside, cells each (instances)
+   * - ``osd_tr``
+     - 4
+     - not finished
+     - 
+   * - ``osd_mimo``
+     - 4
+     - 1,136,279
+     - ``osd_mimo_slice`` 69,237 (x16)
+   * - ``osd_cpr``
+     - 4
+     - not finished
+     - 
+   * - ``osd_demap``
+     - 4
+     - 105,024
+     - ``osd_demap_sym`` 5,781 (x16), ``osd_demap_acc`` 2,099 (x1), ``osd_demap_db_0`` 880 (x2)
+   * - ``osd_upd``
+     - 1
+     - not finished
+     - 
+   * - ``osd_acq``
+     - 1
+     - not finished
+     - 
+   * - ``osd_ctx``
+     - 1
+     - 9,779
+     - ``osd_ctx_fsm_0`` 2,185 (x1), ``osd_ctx_fsm_3`` 2,136 (x1), ``osd_ctx_fsm_2`` 2,126 (x1)
+   * - ``osd_regs``
+     - 1
+     - 8,766
+     - none
+
+Only ``osd_ctx`` and ``osd_regs`` fit one layout run together at the default
+size. ``osd_demap`` at about 105,000 cells is above the limit, but its symbol
+slice (5,781 cells) and its accumulator are small pieces. The MIMO slice
+alone is 69,237 cells, so ``osd_mimo`` goes to layout at the reduced size
+(one subcarrier, P = 2, 7 taps) or as its top module with one slice.

@@ -38,7 +38,8 @@ size=$(awk -v top="$unit" '
     printf "%d %.1f %d %d %d\n", cells[k], area, flops[k], macros[k], macro_bits[k]
   }' "$out/stat.txt")
 read -r cells area flops macros macro_bits <<< "$size"
-flop_ram=$(awk '{bits += $(NF-1)} END {print bits + 0}' "$out/memories.txt")
+# Memories built from flops, constant tables left out
+flop_ram=$(awk '$1 !~ /rom[.]cc/ {bits += $(NF-1)} END {print bits + 0}' "$out/memories.txt")
 
 # The top: every unit, times its instances in the glue netlist
 if [ "$unit" = osd_top ]; then
@@ -83,8 +84,9 @@ slack_of() {
   grep -m1 -E 'slack \((VIOLATED|MET)\)' "$1" | awk '{print $1}'
 }
 reg=$(slack_of "$out/setup_reg2reg.txt" || true)
-all=$(slack_of "$out/setup_paths.txt" || true)
-test -n "$all" || { echo "summary.sh: no setup path reported in $out" >&2; exit 1; }
+all=$(awk '/worst_setup_slack/ {print $2}' "$out/timing.txt")
+test -n "$all" && test -n "$(slack_of "$out/setup_paths.txt" || true)" ||
+  { echo "summary.sh: no setup path reported in $out" >&2; exit 1; }
 printf 'setup   register to register %s ps, any path %s ps\n' "${reg:-none}" "$all"
 printf 'hold    any path %s ps\n' "$(slack_of "$out/hold_paths.txt")"
 printf 'failing %d setup endpoints\n' "$(grep -c VIOLATED "$out/setup_failing_endpoints.txt" || true)"

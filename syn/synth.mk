@@ -2,7 +2,7 @@
 # synth.mk : hierarchical Yosys synthesis and OpenSTA timing on ASAP7
 # =============================================================================
 
-.PHONY: synth synth-unit synth-units
+.PHONY: synth synth-unit synth-units syn-design
 
 FLOW_HOME      ?= /opt/orfs/flow
 SYN_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -52,12 +52,19 @@ syn_run         = /usr/bin/time -v -o $(1) prlimit --as=$(SYN_MEM)
 # Targets
 # -----------------------------------------------------------------------------
 # synth times the top from the unit netlists, synth-unit one unit or any
-# module of the design alone
-synth: $(SYN_DIR)/osd_top/summary.txt
+# module of the design alone. The elaboration is brought up to date first,
+# so each unit is then rebuilt only when its own design file has changed.
+synth: syn-design
+	$(MAKE) $(SYN_DIR)/osd_top/summary.txt
 
-synth-units: $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
+synth-units: syn-design
+	$(MAKE) $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
 
-synth-unit: $(SYN_DIR)/$(UNIT)/summary.txt
+synth-unit: syn-design
+	$(MAKE) $(SYN_DIR)/$(UNIT)/summary.txt
+
+syn-design:
+	$(MAKE) $(SYN_DIR)/design/shared.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration, identical modules merged, one design file per unit
@@ -69,7 +76,8 @@ $(SYN_DIR)/design/shared.txt: $(SYN_SOURCES) syn/share.py
 	python3 syn/share.py $(@D)/elab.il $(@D)
 	rm -f $(@D)/elab.il
 
-$(SYN_DIR)/design/%.il: $(SYN_DIR)/design/shared.txt ;
+$(SYN_DIR)/design/%.il:
+	$(MAKE) $(SYN_DIR)/design/shared.txt
 
 .PRECIOUS: $(SYN_DIR)/design/%.il $(SYN_DIR)/%/netlist.v
 
