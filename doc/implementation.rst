@@ -23,8 +23,8 @@ test-phase metrics of ``osd_cpr``). Each unit is then synthesized as its own
 job with every level of its hierarchy kept, so each merged module is mapped
 once.
 
-``osd_top`` and ``osd_lane`` hold only wiring and the reset synchronizer.
-They are synthesized with the eight units as black boxes, and OpenSTA times
+``osd_top`` and ``osd_lane`` hold no flops but those of the reset
+synchronizer, and little logic besides wiring. They are synthesized with the eight units as black boxes, and OpenSTA times
 this glue netlist with a timing model of each unit, written from the unit's
 own netlist and timing. The paths that cross unit boundaries and the ports
 of the block are timed this way, while the paths inside a unit are timed in
@@ -109,10 +109,12 @@ since its last run is not synthesized again.
      - one unit, or any merged module (``UNIT=osd_mimo_slice``)
    * - ``NSC=1 P=2 NTAPS=7``
      - build size (defaults 4, 8 and 11)
-   * - ``SYN_FAST="osd_tr_interp ..."``
-     - modules mapped with Yosys's one-pass ABC script
+   * - ``SYN_FAST="osd_tr_interp"``
+     - modules mapped with Yosys's one-pass ABC script (default
+       ``osd_tr_interp``, section 4)
    * - ``SYN_MEM=6000000000``
-     - address-space limit of each Yosys and OpenSTA job, in bytes
+     - address-space limit of each Yosys and OpenSTA job in bytes (the
+       default)
 
 Each run writes ``summary.txt`` with the figures of section 4,
 ``multipliers.txt`` with every multiplier before Booth mapping (module,
@@ -122,17 +124,18 @@ instances in the unit, operand widths, constant operands),
 4 Results per unit
 ==================
 
-Each unit was synthesized alone at the default size (four subcarriers,
-P = 8, 11 taps, 16 slot cycles, lead 4) and timed at 2,500 ps at the slow
+Each unit was synthesized alone at the default size (four subcarriers, P =
+8, 11 taps, 16 slot cycles, lead 4) and timed at 2,500 ps at the slow
 corner. The commit is the last one that changed the unit's RTL in the
 synthesized tree. Cells are the mapped standard cells and macros of one
-instance, submodules included, and area is their area in square
-micrometres. RAM bits are the bits of the register-file macros, and of any
-memory built from flops. The first slack is the worst over the paths
-between registers and macros, the second the worst over every path with the
-port delays of section 2 on the unit's own ports. Run times are wall-clock
-times on a shared machine, and peak memory is the peak resident memory of
-the job. The results are listed below.
+instance, submodules included. Area is the standard-cell area in square
+micrometres, and the register-file macros of ``osd_upd`` add 3,853 and those
+of ``osd_acq`` 494 from their Liberty files. RAM bits are the bits of the
+register-file macros, and of any memory built from flops. The first slack is
+the worst over the paths between registers and macros, the second the worst
+over every path with the port delays of section 2 on the unit's own ports.
+Run times are wall-clock times on a shared machine, and peak memory is the
+peak resident memory of the job. The results are listed below.
 
 .. list-table:: Synthesis results per unit at WC, 2,500 ps
    :header-rows: 1
@@ -150,7 +153,7 @@ the job. The results are listed below.
      - OpenSTA run time, peak memory
    * - ``osd_tr``
      - ``0d93b93``
-     - ``make synth-unit UNIT=osd_tr SYN_FAST=osd_tr_interp``
+     - ``make synth-unit UNIT=osd_tr``
      - not finished
      - 
      - 
@@ -195,14 +198,14 @@ the job. The results are listed below.
    * - ``osd_upd``
      - ``280bd08``
      - ``make synth-unit UNIT=osd_upd``
-     - not finished
-     - 
-     - 
-     - 
-     - not timed
-     - 
-     - 
-     - 
+     - 1,425,751
+     - 170,767
+     - 66,912
+     - 114,688 in 14 macros
+     - +83.3
+     - +83.3
+     - 63 min 44 s, 1,728 MB
+     - over 9 min, 5,321 MB (timing model not yet written)
    * - ``osd_acq``
      - ``205e25f``
      - ``make synth-unit UNIT=osd_acq``
@@ -224,27 +227,36 @@ the job. The results are listed below.
      - +1,415.1
      - +963.3
      - 1 min 38 s, 179 MB
-     - 0 min 44 s, 183 MB
+     - 0 min 26 s, 183 MB
    * - ``osd_regs``
      - ``bd76d7f``
      - ``make synth-unit UNIT=osd_regs``
-     - 8,766
-     - 1,268
+     - 9,436
+     - 1,298
      - 1,674
      - 0
-     - +1,953.2
-     - +965.3
-     - 0 min 47 s, 169 MB
-     - 0 min 30 s, 178 MB
+     - +1,958.8
+     - +1,001.3
+     - 0 min 37 s, 169 MB
+     - 0 min 17 s, 181 MB
 
 The flow's speed script maps every module but ``osd_tr_interp``. There the
 speed script ran 29 minutes in ABC without finishing, after 21 minutes for
 ``osd_tr_nco``, so that module is mapped with Yosys's one-pass script
-(``SYN_FAST=osd_tr_interp``). Its timing is a little pessimistic as a
-result.
+(``SYN_FAST=osd_tr_interp``, the default). Its timing is a little
+pessimistic as a result.
 
 ``osd_tr`` is the Gardner-detector version of the unit. A version with a
 clock-tone matrix detector is being designed, and it will need its own run.
+
+``osd_tr`` and ``osd_acq`` have no netlist yet, and the run of ``osd_cpr``
+(restructured) was still mapping its last modules in ABC after 95 minutes.
+The run of ``osd_tr`` with the speed script on every module was stopped
+after 69 minutes, 29 of them in ABC on ``osd_tr_interp``, and the run with
+the one-pass script on that module (the default now) takes about 45 minutes,
+which did not fit beside the other units. ``osd_acq`` holds about as much
+logic as ``osd_upd``, whose run took 63 min 44 s, and was not started for
+the same reason.
 
 The ``osd_cpr`` of the landing before the restructuring was started as well
 and stopped after 12 minutes in generic synthesis, so that the restructured
@@ -278,7 +290,7 @@ widths in bits.
      - 192 (128 of 15 x 9, 64 of 14 x 9), 128 of 9 x 12 (derotation in
        four-product form), 32 of 11 x 10
      - elastic buffer
-     - not synthesized
+     - no netlist yet
    * - ``osd_mimo``
      - 352 complex products (4 P NTAPS)
      - 1,056 real products in three-product form (352 of 10 x 12, 704 of
@@ -295,7 +307,7 @@ widths in bits.
        12 x 12 (derotation in four-product form), 16 of 12 x 12 (output),
        68 gradient products (12 x 14, 13 x 13)
      - window line of the phase search
-     - not synthesized
+     - no netlist yet
    * - ``osd_demap``
      - LLR scale products and symbol energies of 16 symbol positions
      - 96 (64 of 14 x 9, 32 of 12 x 12)
@@ -309,12 +321,12 @@ widths in bits.
        88 squares of 12 x 12 for the tap energy, 11 with a constant operand
      - master taps of four contexts (8,448 bits), capture RAM of 80 words of
        880 bits (70,400 bits)
-     - not synthesized
+     - 66,912 flops, 114,688 macro bits in 14 register files
    * - ``osd_acq``
      - fourth power of P samples, 256-point FFT at P samples per cycle, periodogram power, header correlation by counts (no products)
-     - not synthesized
+     - no netlist yet
      - periodogram of 256 bins, 32 words of 248 bits (7,936 bits)
-     - not synthesized
+     - no netlist yet
    * - ``osd_ctx``
      - none
      - none
@@ -369,11 +381,34 @@ for the owner of the unit to decide.
 
 ``make synth`` runs every unit of section 4, synthesizes the glue of
 ``osd_top`` and ``osd_lane`` with the units as black boxes, and times the
-top with the timing model of every unit. The run of the top has not been made yet, because ``osd_tr``, ``osd_cpr``,
-``osd_upd`` and ``osd_acq`` had not all finished when these figures were
-taken, so the block as a whole has no slack figure yet. With two jobs at a
-time on a shared machine, the units take about two hours (section 4), and
-the glue and the timing of the top take a few minutes more.
+top with the timing model of every unit. That last step has not been made at
+the default size yet, because ``osd_tr`` and ``osd_acq`` have no netlist and
+the run of ``osd_cpr`` was still in ABC when these figures were taken
+(section 4), so the block as a whole has no slack figure yet. The glue
+itself was synthesized, with the figures below.
+
+.. list-table:: Glue of osd_top at the default size
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Cells of the glue, the 19 unit instances left out
+     - 37 (two flops of the reset synchronizer)
+     - ``make synth``, glue netlist
+   * - Unit instances
+     - four each of ``osd_tr``, ``osd_mimo``, ``osd_cpr`` and
+       ``osd_demap``, one each of the shared units
+     - ``make synth``, glue netlist
+   * - Yosys run time, peak memory
+     - 0 min 8 s, 369 MB
+     - ``make synth``, glue netlist
+
+The cells of the finished units add up as follows, each counted once per
+instance: 4 x 1,136,279 (``osd_mimo``) + 4 x 105,024 (``osd_demap``) + 1 x
+1,425,751 (``osd_upd``) + 1 x 9,779 (``osd_ctx``) + 1 x 9,436 (``osd_regs``)
++ 37 = 6,410,215 cells and 771,146 um2 of standard cells. This is a lower
+bound for the block, because the units without a netlist are not counted.
 
 7 Worst paths
 =============
@@ -400,6 +435,11 @@ register (the mapped netlist names its flops after their input logic).
      - ``weight_s2``
      - payload weight of 16 symbols summed in one stage
      - +961.8
+   * - ``osd_upd``
+     - ``post_ctx_q`` (post-slot context)
+     - ``g_rot[k].u_rot.im_q`` (tap rotation)
+     - context select of the master taps, 16 x 16 rotation product and its sum
+     - +83.3
    * - ``osd_ctx``
      - ``u_sched`` slot decision
      - ``g_fsm[0].u_fsm`` state
@@ -413,8 +453,7 @@ register (the mapped netlist names its flops after their input logic).
 
 The paths through unit ports are timed in the run of the top (section 6).
 In the runs of the units alone, where every port carries the block's port
-delays, the worst of them was +889.7 ps (``osd_demap``), so none is near the
-limit.
+delays, none of them fails.
 
 Hold is negative (about -19 ps) on paths from input ports straight into
 flops, because the minimum input delay (50 ps) is below the clock
@@ -453,8 +492,8 @@ the merged modules inside each unit, from the same runs.
      - ``osd_demap_sym`` 5,781 (x16), ``osd_demap_acc`` 2,099 (x1), ``osd_demap_db_0`` 880 (x2)
    * - ``osd_upd``
      - 1
-     - not finished
-     - 
+     - 1,425,751
+     - ``osd_upd_lane`` 101,805 (x4), ``osd_upd_out`` 89,562 (x4), ``osd_upd_post`` 84,239 (x1)
    * - ``osd_acq``
      - 1
      - not finished
@@ -465,7 +504,7 @@ the merged modules inside each unit, from the same runs.
      - ``osd_ctx_fsm_0`` 2,185 (x1), ``osd_ctx_fsm_3`` 2,136 (x1), ``osd_ctx_fsm_2`` 2,126 (x1)
    * - ``osd_regs``
      - 1
-     - 8,766
+     - 9,436
      - none
 
 Only ``osd_ctx`` and ``osd_regs`` fit one layout run together at the default

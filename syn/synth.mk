@@ -30,7 +30,7 @@ SYN_UNITS      ?= osd_tr osd_mimo osd_cpr osd_demap osd_upd osd_acq osd_ctx osd_
 
 # Modules mapped with the one-pass ABC script, where the speed script does
 # not finish
-SYN_FAST       ?=
+SYN_FAST       ?= osd_tr_interp
 
 # Address space of one Yosys or OpenSTA job, in bytes
 SYN_MEM        ?= 6000000000
