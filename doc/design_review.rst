@@ -406,3 +406,74 @@ list.
        study with a 2x2 timing detector are listed.
      - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
        ``corner_dgd_half`` (known issues 6 and 30)
+
+5 Review of the timing detector and 16QAM gain change
+======================================================
+
+The summed Gardner error has no slope at a DGD of T/2, so the timing
+detector of ``osd_tr`` was replaced by the clock-tone matrix of both
+polarizations, and the 16QAM levels of ``osd_demap`` were referred to the
+measured output gain. The changed plan was reviewed in the same way as the
+first plan, and the cases below were fixed in it before the RTL was changed.
+The reviewer found no fault in the gain-referenced 16QAM levels. The
+decision-directed estimate settles within 0.1% of the MMSE gain, belongs to
+one lane and is also measured in QPSK superframes.
+
+.. list-table:: Findings of the detector review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - With the XY and YX Gardner products taken separately, their
+       anti-correlation biased the determinant negative, so near the lock
+       point its argument read about half a turn with a random sign until
+       the window passed about 170 symbols. A window long enough to beat the
+       bias could not follow 100 ppm. Complex diagonal terms also picked up
+       the carrier offset.
+     - serious
+     - The tone matrix is the Hermitian-symmetric C = D - j(G + G^H)/2,
+       accumulated over 256 symbols by default (``osd_tr`` unit document,
+       sections 7.1 and 7.2).
+     - ``unit-osd_tr``, ``model_tr``, ``test_osd_dgd_matrix.py``,
+       ``test_dgd_half_holds``, ``acq_dgd_*``, ``acq_350_ppm_c0``,
+       ``acq_350_ppm_c1``
+   * - 42
+     - A tracking leaf went dark while the channelizer kept sending noise
+       beats. On noise the argument of the determinant is uniform and full
+       scale, so the integrator random-walked to about 100 ppm and the
+       returning leaf started outside lock-in.
+     - serious
+     - Windows whose determinant is below ``2^-ted_det_shift`` of the
+       squared window energy are not used, the integrator is clamped at
+       152.6 ppm, and every entry to CMA restarts it from its last value
+       in TRACK. The threshold alone does not separate noise from signal
+       at 256 symbols (known issues), so the clamp and the restart carry
+       the protection.
+     - ``dark_return``, ``unit-osd_tr`` (clamp and restart)
+   * - 43
+     - The detector adds about 28·P real multipliers per lane, and a
+       determinant of 30-bit accumulators spans more than 60 dB, beyond a
+       small CORDIC and one multiplier per pipeline stage.
+     - minor
+     - The entries go to a common exponent, and one shared 16 x 16
+       multiplier per lane forms the determinant, the squared energy and
+       the squared trace in 13 steps per window.
+     - ``unit-osd_tr``, ``model_tr``, ``make synth-unit UNIT=osd_tr``
+   * - 44
+     - With lock points every sample, even samples on symbol centres held at
+       half the locks only, so a fixed initial spike sat off the symbol
+       centre. At the first CMA entry no window had been measured, and the
+       loop locked on the other parity from the spike.
+     - minor
+     - At CMA entry the spike goes to the parity given by the sign of
+       Re tr D (``ted_parity``). Before SYNC a window with a strong trace
+       drives the loop through the trace turned by that parity, so the
+       first lock agrees with the spike. The centroid counts only the part
+       off the nearest whole tap.
+     - ``unit-osd_tr``, ``unit-osd_upd``, ``acq_half_symbol_c0``,
+       ``acq_half_symbol_c1``, ``acq_lone``
