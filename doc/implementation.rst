@@ -269,11 +269,10 @@ restructured unit.
 
 The specification fixes the arithmetic and the state of every unit, and the
 table below sets what it requires next to what was built, per instance of
-the unit. Required multipliers are counted from the unit specifications and
-the architecture budgets (section 9 of the architecture), built multipliers
-are those left by ``wreduce`` before Booth mapping, from ``multipliers.txt``
-of the unit's run, except ``osd_mimo`` whose run predates that report and
-whose products are counted from the RTL. A width is given as the two operand
+the unit. Required multipliers are counted from the unit specifications,
+and built multipliers are those left by ``wreduce`` before Booth mapping,
+from ``multipliers.txt`` of the unit's run, except ``osd_mimo`` whose run
+predates that report and whose products are counted from the RTL. A width is given as the two operand
 widths in bits.
 
 .. list-table:: Arithmetic and storage per unit instance
