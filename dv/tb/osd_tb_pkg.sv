@@ -1623,6 +1623,7 @@ package osd_tb_pkg;
         for (int c = 0; c < cfg.nsc; c++) begin
           if (c == chosen) continue;
           drv.mute[c] = 1'b0;
+          wait_free(c);
           control(c, 1'b1, mod16_of(c), 1'b1);
         end
       end else if (variant > 1) begin
