@@ -27,41 +27,34 @@ numbering is a resolved entry.
      - Run time. The floating-point receiver takes about 70 s of one core
        per test.
    * - 2
-     - The fixed-point penalty misses 0.3 dB on ``full_mix_b``: subcarrier
-       0 by 0.44 dB mean and 0.62 dB worst, subcarrier 1 by 3.09 dB mean
-       and 6.52 dB worst (``fxp_full_mix_b``). The RTL does not reach TRACK
-       on ``rot50k_after_dgd`` and ``rot50k_before_dgd``, which the model
-       holds, and neither receiver holds ``full_mix`` subcarrier 0
-       (``fxp_rot50k_after_dgd``, ``fxp_rot50k_before_dgd``,
-       ``fxp_full_mix``, all ``make test-top``). These cases combine a DGD
-       near half a symbol with a rotation or a sampling offset.
-     - The timing loop at a DGD of T/2 (entry 6) and the crosstalk after
-       the DGD (entry 7) are the likely causes. Not analysed further.
+     - The fixed-point penalty misses 0.3 dB on three cases that put a
+       rotation or a sampling offset next to a DGD near half a symbol:
+       ``corner_dgd_half`` subcarrier 1 by 0.41 dB mean and 0.86 dB worst,
+       ``fxp_rot50k_after_dgd`` by 1.25 and 0.56 dB mean, and
+       ``fxp_rot50k_before_dgd`` subcarrier 1 by 4.31 dB mean, where the RTL
+       reaches TRACK two superframes after the model (all ``make
+       test-top``). ``full_mix`` and ``full_mix_b`` now pass. On
+       ``fxp_full_mix_b`` subcarrier 0 the RTL is 1.0 dB better than the
+       model, which reaches TRACK later on that case.
+     - Not analysed further. The rotation after the DGD (entry 7) and the
+       late lock of ``rot50k_before_dgd`` subcarrier 1 are the likely
+       causes.
    * - 3
-     - 16QAM BER misses 0.5 dB of theory at 1e-2 on the RTL with the
-       default registers: at 13.9 dB the implied SNR is 0.88 and 0.78 dB
-       below the channel on the two subcarriers (``ber_16qam``,
-       ``make test-top``). Two attempts have not met the target.
-       ``llr_ber`` counts a zero LLR as half an error. It used to decide a
-       zero LLR as bit 0, which gave 0.60 and 0.50 dB on the same streams
-       and flattered a receiver whose gain sits a little low.
-     - The floating-point model alone is 0.50 to 0.61 dB from theory on
-       these channels (entry 21). The second attempt, recorded in the
-       ``osd_cpr`` unit document (section 4.5), tried the tracker step, a
-       smaller side-tap step, the engine's DD step and a tracker centre
-       gain adapted against the reference, which removes a gain bias of
-       about 0.955. With the zero LLR counted as half an error, the best
-       RTL setting was the unbiased gain with ``trk_step`` 9, at 0.70 and
-       0.72 dB, and it reached 0.22 dB on the model at P = 8. With the
-       16QAM LLR scale of 4.0 the inner-bit LLR is zero for amplitudes of
-       241 to 271, about 1.7% of the bits, so meeting the target looks to
-       need the unbiased gain together with a larger 16QAM LLR scale or a
-       demapper that never rounds to zero. None of the trial changes was
-       kept.
-   * - 4
-     - On the floating-point model CMA settles after about 976 updates,
-       against the allowance of 800 (``test_allowances_at_14db``).
-     - Settle threshold and step not yet tuned together.
+     - 16QAM BER misses 0.5 dB of theory at 1e-2 on two of eight RTL
+       subcarriers with the gain-referenced levels, the LLR rounding rule
+       and the reset steps: at 13.9 dB the implied SNR is 0.47 and 0.49 dB
+       below the channel on ``ber_16qam`` (met), 0.37 and 0.54 dB on
+       ``ber_16qam_r1`` and 0.46, 0.74, 0.47 and 0.47 dB on the default
+       build (``ber_16qam_full``), all ``make test-top``. The
+       floating-point receiver is at 0.44 dB (``make test-py``). Three
+       design attempts have been made.
+     - Most of the excess comes in bursts of 70 to 100 symbols on one
+       polarization from quarter-turn slips of the phase search, which the
+       pilots correct after ``slip_pilots`` pilots (``osd_demap`` unit
+       document, section 4.4). With the 16QAM CMA step one smaller
+       (``STEPS_16QAM`` 0x09070006) the reduced-build cases gave 0.36 to
+       0.49 dB on the former timing detector, but that step needs more
+       than the CMA allowance of 800 updates on the model.
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
@@ -71,33 +64,13 @@ numbering is a resolved entry.
        off-diagonal terms of the tracker reach about 0.26 at 50 krad/s,
        which is the engine's lag.
    * - 6
-     - At a DGD of T/2 the timing loop drifts, and two attempts at a fix
-       have not met the requirement (entry 30 gives its tests). On the
-       floating-point model ``dgd_half`` subcarrier 0 reaches TRACK at
-       19,384 symbols in a twelve-superframe run and then collapses, and
-       ``rot50k_after_dgd`` enters TRACK at an output SNR of -6.3 dB
-       (``test_osd_cases``). On the RTL, ``corner_dgd_half`` decides no
-       whole superframe of subcarrier 0. The best figure was reached by a
-       study model outside the product, described in the next column:
-       ``dgd_half`` subcarrier 0 held at 15.9 to 16.4 dB with no slip.
-     - Both principal states always carry equal power, so the summed
-       Gardner error has no slope at T/2 for any principal-state angle and
-       the loop integrates its pattern noise. The first attempt made the
-       tap centroid an input of both loop paths. It does not help: in a
-       study on the floating-point model the centroid moved about 0.02 tap
-       in 5,000 cycles after a half-sample timing step in TRACK, and the
-       right taps at this DGD hold their centroid 0.03 to 0.11 tap off
-       zero, so the integral path learned -17 ppm by SYNC at a true 0 ppm.
-       The second attempt weighted the Gardner error down or off from SYNC
-       on; every variant still collapsed on ``dgd_half`` subcarrier 0.
-       With the integrator set to the true offset and the loop frozen the
-       case holds 16.0 to 16.9 dB, so the learned frequency is the cause.
-       A 2x2 detector, the imaginary part of the determinant of the
-       alternating-sign sample covariance, keeps a slope at T/2 for every
-       angle and reached the best figure above, but 16QAM at 0 and 22.5
-       degrees still failed, its two normalizations failed on different
-       cases, it has a false lock one sample off, and it needs about 256
-       real multipliers per lane at P = 8. It is not specified.
+     - At a DGD of T/2 the floating-point model with the clock-tone
+       detector reaches TRACK on ``dgd_half`` and ``rot50k_after_dgd``
+       subcarrier 0 (16QAM) but tracks 2.7 and 2.2 dB below the channel
+       SNR, against the 16.5 dB of ``test_case_acquires_and_holds``
+       (``make test-py``, expected to fail).
+     - The equalizer's residual at this DGD with a 16QAM phase search.
+       Not analysed further.
    * - 7
      - A polarization rotation of 50 krad/s after a DGD of T/2 costs
        1.82 dB on the floating-point model with the three-tap tracker and
@@ -121,60 +94,43 @@ numbering is a resolved entry.
      - They are independent of the RTL only through the unit document. The
        C++ models of every unit, ``osd_regs`` included, are independent.
    * - 15
-     - The default build is not synthesized end to end, and only
-       ``osd_mimo``, ``osd_demap``, ``osd_regs`` and ``osd_ctx`` are timed
-       alone. ``make synth`` with the MIMO slice built once was stopped in
-       technology mapping after 59 minutes at 12 GB. On a second attempt
-       ``make synth-unit UNIT=osd_upd`` and ``UNIT=osd_acq`` were stopped
-       in ABC after 77 and 32 minutes with 2.0 M and 0.84 M generic gates
-       (implementation document, section 4.1). ``osd_tr`` and ``osd_cpr``
-       are not timed.
-     - Run time of Yosys on units of this size on a shared machine.
-       ``synth-unit`` builds the engine's capture RAM from flops because it
-       does not define ``OSD_RAM_MACRO``. The twiddle tables of ``osd_acq``
-       were 8,192-bit tables, above the layout flow's limit of 4,096 bits
-       for a memory that is not a macro. They are now 2,048-bit quarter
-       tables turned by quadrant (``unit-osd_acq`` checks all 256 indices),
-       and no layout of ``osd_acq`` has been run.
+     - The default build is not synthesized end to end. ``make synth``
+       runs the units as separate jobs with their repeated modules mapped
+       once, and ``osd_mimo``, ``osd_demap``, ``osd_upd``, ``osd_ctx`` and
+       ``osd_regs`` are timed alone with no failing register-to-register
+       path (``osd_upd`` tightest at +83 ps). ``osd_tr`` with the
+       clock-tone detector, ``osd_cpr`` and ``osd_acq`` have no netlist,
+       and the top is not timed from the units' timing models
+       (implementation document, sections 4 and 6).
+     - Run time. ``osd_cpr`` was stopped after 94 minutes in ABC, the
+       former ``osd_tr`` after 69 minutes, and ``osd_acq`` holds about as
+       much logic as ``osd_upd``, which took 64 minutes. The timing model
+       of ``osd_upd`` needs more than 6 GB in OpenSTA.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
        with no bit errors, but the test does not read the NCO word to
        confirm the move.
      - The status record does not carry the NCO word.
-   * - 21
-     - With the three-tap tracker the floating-point model's 16QAM BER at
-       13.9 dB implies an SNR 0.53 dB below the channel, against 0.5 dB
-       (``test_16qam_ber_1e2_within_half_db``, expected to fail). With one
-       tap it was 0.47 dB. The model's default ``ft_gain`` is 2^-7, which
-       does not match the register's reset value of 10.
-     - The side taps add adaptation noise on a channel without DGD, and the
-       centre diagonal settles at a gain of about 0.955 (entry 3). The
-       ``ft_gain`` default was seen in a study and not changed, because the
-       fixed-point penalty tests compare against this model.
    * - 22
-     - The four-at-once target is held on the default build for one
-       channel realization only (``acq_four_full``). The three
-       realizations of ``acq_four`` run with P = 2, which gets more engine
-       rounds per symbol than P = 8.
+     - The four-at-once target is held on the default build for two
+       channel realizations (``acq_four_full``, and ``acq_four_dgd_full``
+       with one subcarrier at a DGD of T/2). The three realizations of
+       ``acq_four`` run with P = 2, which gets more engine rounds per
+       symbol than P = 8.
      - More default-build seeds were left out to keep CI time down.
    * - 24
-     - The phase margins of the timing loop's centroid path (71, 74 and 68
-       degrees at the tracking and acquiring report rates) assume taps that
-       follow a timing change at once. With a tap response of 1,024 cycles
-       they fall to 44, 34 and 18 degrees, and the taps respond far more
-       slowly than that.
-     - A half-sample timing step on ``awgn_qpsk`` moved the centroid less
-       than 0.01 tap in 1,000 cycles in CMA and about 0.02 tap in 5,000
-       cycles in TRACK on the floating-point model (a study outside CI).
-       The margins at the measured response were not computed. A response
-       this slow is also why the centroid cannot teach the loop a clock
-       offset (entry 6).
-   * - 25
-     - The cover point of an elastic-buffer error on context 0 at the top
-       level is not hit (``make coverage``).
-     - No top-level case over- or underflows the elastic buffer.
-       ``unit-osd_tr`` covers it alone.
+     - The phase margins of the clock-tone loop at the default gains are
+       47 to 66 degrees with the window and the loop latency
+       (``osd_tr`` unit document, section 11). The margins of the centroid
+       path (71, 74 and 68 degrees) still assume taps that follow a timing
+       change at once, and fall to 44, 34 and 18 degrees with a tap
+       response of 1,024 cycles.
+     - The taps respond far more slowly than that (less than 0.01 tap in
+       1,000 cycles in CMA on the floating-point model). The centroid term
+       now counts only the part off the nearest whole tap and is a slow
+       correction behind the detector. The margins at the measured
+       response were not computed.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,
@@ -182,49 +138,92 @@ numbering is a resolved entry.
    * - 27
      - ``lol_irq`` reaches a saturated ``lol_count`` by a force on the
        ``osd_ctx`` counter output, not by 65,535 losses of lock, and the
-       isolation proof of ``osd_ctx`` leaves the new loss-of-lock event
+       isolation proof of ``osd_ctx`` leaves the loss-of-lock event
        unconnected.
-     - Run time of the test, and the proof harness was not extended.
+     - The counter is a fixed 16-bit saturating counter with no register
+       limit (``osd_ctx`` unit document, section 4.8), and a loss is
+       counted only in TRACK, so saturating it takes 65,535 acquisitions.
+       The proof harness was not extended.
    * - 28
-     - The register-file macros behind ``osd_ram_1r1w`` are assumed to have
-       active-high write, read and mask enables, and the platform's
-       simulation models do not match their 1R1W pins, so a gate-level
-       simulation with macros needs a model of our own.
-     - The flow's library files do not state the polarity. No layout with
-       macros has been run.
+     - The register-file macros behind ``osd_ram_1r1w`` are taken to have
+       active-high write, read and mask enables, and no layout with macros
+       has been run.
+     - Their Liberty views name the write power states for a high write
+       enable, and no pin has an active-low name, but the files do not
+       state the polarity. The models of ``dv/macro`` follow that reading
+       and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI takes about 85 minutes on two cores and about 45 minutes on six,
-       against the aim of half an hour on eight. It fits the limit of 120
-       minutes with about 35 minutes to spare on two cores (README,
+     - CI took 27 minutes from lint to the top-level tests on eight cores
+       in this landing's first run, about 140 minutes of CPU, and the
+       whole run was not timed on two cores. Estimated from the CPU time,
+       a two-core run takes about 100 minutes, above the aim of half an
+       hour on eight cores and near the limit of 120 minutes (README,
        section 4.2).
-     - Compilation is most of the time: the default top-level build alone
-       takes about 18 minutes of one core, the other top-level builds 5 to
-       9 minutes each, and the mutant rows a unit build each. Two attempts
-       have cut it: the slow-path files are compiled unoptimized, builds
-       and tests share one pool of job tokens, the equivalence proofs left
-       CI, and one sweep build moved to ``make test-sweep``. Compiling the
-       top-level builds at ``-O0`` was tried on the reduced build: it
-       halved the build but made the runs ten times slower.
+     - Compilation is most of the time, and this landing added the
+       clock-tone detector to every lane build, two mutant rows and about
+       twenty top-level tests. The earlier cuts still hold: the slow-path
+       files are compiled unoptimized, builds and tests share one pool of
+       job tokens, the equivalence proofs run outside CI and one sweep
+       build runs in ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
-       missed. Its tests put both principal states at 0, 22.5 and 45
-       degrees, the offset at +100 and -100 ppm, and QPSK at 14 dB and
-       16QAM at 18 dB on one subcarrier each. Each must reach TRACK within
-       32,768 symbols alone and then hold frame lock for eight
-       superframes. None of the twelve cases passes on the floating-point
-       model (``test_osd_dgd_matrix.py``, outside CI, and
-       ``test_dgd_half_holds`` of ``make test-py``). On the RTL one of the
-       six lone acquisitions meets the target, and no subcarrier holds
-       eight superframes (``dgd_half_psp0``, ``dgd_half_psp22``,
-       ``dgd_half_psp45`` and ``acq_dgd_*``, ``make test-top``).
-     - The timing loop at a DGD of T/2 (entry 6). The QPSK cases that reach
-       TRACK lock late or lose lock through pilot slips and header misses.
-       No 16QAM case reaches TRACK on the model, where every attempt ends
-       in BACKOFF because the frequency estimate is rejected in FOE or the
-       header search finds no header in SYNC.
-       No change of the timing loop that meets the targets has been
-       specified. The top-level tests also stop early on a mismatch of
-       the chained model, whose ``osd_ctx`` does not turn the header
-       search's row shift into ``cmd.shift_row`` as its unit document asks
-       (entry 16). The RTL figures above were taken with the chained model
-       off and that field left out of the probe comparison.
+       met on every case of its matrix but one. On the RTL, 11 of the 12
+       lone acquisitions reach TRACK within 32,768 symbols (14,188 to
+       29,164), and ``acq_dgd_psp22_c1`` (16QAM, -100 ppm, 22.5 degrees)
+       takes 52,404 after one failed attempt (``make test-top``). On the
+       floating-point model 11 of the 12 cases pass and ``dgd_half_psp22``
+       subcarrier 3 ends in BACKOFF (``test_osd_dgd_matrix.py``, outside
+       CI). Every one of the 12 cases holds frame lock for eight
+       superframes or more on the RTL (``dgd_half_psp*``, ``make
+       test-top``, and ``dgd_half_psp*_b``, ``make test-dgd``).
+     - The row shift always delays the earlier row, so a later row can end
+       two taps from the edge of the span, and ``dgd_half_psp22``
+       subcarrier 3 is sensitive to the loop gains in SYNC. Not analysed
+       further.
+   * - 31
+     - The determinant threshold of the timing detector does not separate
+       noise windows from signal windows at 256 symbols: the median of the
+       larger part of the determinant over the squared energy is about
+       2^-11 on a DGD of T/2 and 2^-10.5 on white noise.
+     - Measured on stimulus samples by a study script, not a make target.
+       A leaf on noise beats is held by the integrator clamp at 152.6 ppm
+       and the restart from the last TRACK value (``dark_return``), not by
+       the threshold.
+   * - 32
+     - The floating-point model settles CMA after 128 updates below the
+       threshold, while ``CMA_UPDATES`` resets to 800 in the RTL.
+     - With 800 the model reached TRACK too late for three six-superframe
+       cases of ``test_osd_cases`` (``edge_rs8`` and ``pol_singular``).
+       The fixed-point penalty cases compare superframes in TRACK on both
+       receivers, so the difference moves only their first superframe.
+   * - 33
+     - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
+       goal on ``osd_regs`` and ``osd_ctx`` only. ``osd_demap`` (30,968
+       cells) was stopped in detailed routing, and ``osd_tr_interp``,
+       ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq`` and ``osd_cpr``
+       have not been laid out (implementation document, section 9).
+     - Run time. One ``osd_mimo_slice`` alone is 44,555 cells at this size,
+       above what routes in one run's memory limit of 7 GB.
+   * - 34
+     - Hold repair adds about a third more cells to each laid-out piece
+       (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,373 in
+       ``osd_demap`` before routing).
+     - The 50 ps hold uncertainty, and minimum input delays that do not
+       include the clock latency of the neighbouring unit, since ports are
+       timed against the ideal clock.
+   * - 35
+     - No top-level test has been run on a synthesized netlist, and the
+       reset check from X in Icarus (``make pnr-gl-reset``) has run on the
+       routed ``osd_regs`` only, where every control output is known after
+       reset.
+     - ``osd_top`` has not been synthesized at the layout size, and the
+       model probes of ``tb_osd`` read RTL internals, so the testbench needs
+       a netlist mode without them.
+   * - 36
+     - Against the figures of the previous landing, four at once at
+       P = 2 now takes up to 26,280 symbols (``acq_four``, was 25,524), and
+       the worst fixed-point penalty of ``fxp_dgd_quarter`` is 0.29 dB on
+       subcarrier 1 (was 0.13 dB on every such case). Both are within
+       their targets.
+     - The clock-tone detector changes the timing of every lock. Not
+       analysed further.
