@@ -227,3 +227,15 @@ numbering is a resolved entry.
        their targets.
      - The clock-tone detector changes the timing of every lock. Not
        analysed further.
+   * - 37
+     - Fifteen RTL modules have no assertion at their end: the pipelined
+       arithmetic of ``osd_acq`` (``osd_acq_cmul``, ``osd_acq_corr``,
+       ``osd_acq_fft``, ``osd_acq_quad``, ``osd_acq_sdf``), of ``osd_cpr``
+       (``osd_cpr_metric``, ``osd_cpr_track``) and of ``osd_upd``
+       (``osd_upd_cmd``, ``osd_upd_err``, ``osd_upd_grad``,
+       ``osd_upd_lane``, ``osd_upd_out``, ``osd_upd_post``,
+       ``osd_upd_rot``, ``osd_upd_sum``). ``osd_lane`` and
+       ``osd_rst_sync`` are structural and have none either.
+     - Their parents check the handshakes and invariants around them, and
+       the C++ models compare their results every cycle. The local
+       assertions were not written.
