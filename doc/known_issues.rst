@@ -153,12 +153,11 @@ numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 27 minutes from lint to the top-level tests on eight cores
-       in this landing's first run, about 140 minutes of CPU, and the
-       whole run was not timed on two cores. Estimated from the CPU time,
-       a two-core run takes about 100 minutes, above the aim of half an
-       hour on eight cores and near the limit of 120 minutes (README,
-       section 4.2).
+     - CI took 37 minutes on eight cores in this landing's run, with
+       183 minutes of CPU time, and was not timed on two cores. Estimated
+       from the CPU time, a two-core run takes about 95 to 100 minutes,
+       within the limit of 120 minutes but above the aim of half an hour on
+       eight cores (README, section 4.2).
      - Compilation is most of the time, and this landing added the
        clock-tone detector to every lane build, two mutant rows and about
        twenty top-level tests. The earlier cuts still hold: the slow-path
