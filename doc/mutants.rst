@@ -210,6 +210,15 @@ proved M01, M10 and M13 again. Rows M22, M23 and M24 are found by their
 text eight lines lower in ``osd_acq_foe.sv``. The outcomes and times in the
 table are those of the earlier run.
 
+When ``osd_upd`` was split into its output, error and gradient lanes, the
+lines of rows M18 and M19 were rewritten into the three-product form of
+``osd_upd_out``, so both rows left the table, and a draw for ``osd_upd``
+appended rows M32 and M33. Rows M07 to M17, M20, M22 to M24, M26, M29 and
+M30 name their lines again where the split, the clock-tone detector and
+the 16QAM steps moved them (M20 now in ``osd_upd_err.sv``). On that
+revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
+``make mutants-equiv`` proved M01, M10 and M13 again.
+
 .. list-table:: Mutant outcomes
    :header-rows: 1
    :widths: 7 13 9 13 10 34 7 7
@@ -350,22 +359,6 @@ table are those of the earlier run.
      - ``unit-osd_upd``, [35] %Error: osd_upd.sv:670: Assertion failed in tb_osd_upd.u_dut.g_sva[1].a_swap_after_l...
      - 30
      - 0
-   * - M18
-     - ``osd_upd``
-     - data
-     - ``const_plus1``
-     - killed
-     - ``unit-osd_upd``, MISMATCH cycle 224 taps[1][3][2]: got 4190208 expected 4194304 (line moved to 209)
-     - 30
-     - 56
-   * - M19
-     - ``osd_upd``
-     - data
-     - ``arith_swap``
-     - killed
-     - ``unit-osd_upd``, MISMATCH cycle 545 rpt[1]: got 00800000000000000000000000000800000040024a01c expected 008...
-     - 29
-     - 58
    * - M20
      - ``osd_upd``
      - data
@@ -462,6 +455,22 @@ table are those of the earlier run.
      - ``unit-osd_mimo``, [tb_osd_mimo.u_default.fail] 120 mismatch: eq symbol 0: x 0,0 y -1013,4240486967 expecte...
      - 69
      - 35
+   * - M32
+     - ``osd_upd``
+     - data
+     - ``const_plus1``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 501 tr_ctl[0]: got 33b369730000 expected 3aedfdfa2000
+     - 45
+     - 57
+   * - M33
+     - ``osd_upd``
+     - control
+     - ``cond_invert``
+     - killed
+     - ``unit-osd_upd``, MISMATCH cycle 81 rpt[0]: got ...400144004 expected ...400995820
+     - 29
+     - 59
 
 
 6.2 Cost per row
