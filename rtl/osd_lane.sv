@@ -130,7 +130,8 @@ module osd_lane
     .ft_word (ft_word)
   );
 
-  assign evt.slip = cpr_beat.valid & cpr_beat.slip;
+  assign evt.slip          = cpr_beat.valid & cpr_beat.slip;
+  assign evt.slip_repaired = cpr_beat.valid & cpr_beat.slip_repaired;
 
   // ---------------------------------------------------------------------------
   // Demapper and streams

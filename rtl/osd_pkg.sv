@@ -187,6 +187,8 @@ package osd_pkg;
     logic [4:0]  trk_step_16qam;
     logic [5:0]  ted_window;       // timing detector window, units of 8 symbols
     logic [4:0]  ted_det_shift;    // window dropped below 2^-k of the energy squared
+    logic [4:0]  rot_step;         // input rotator step 2^-k
+    logic [4:0]  rot_leak;         // input rotator leak toward identity 2^-k
   } osd_ctx_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -319,6 +321,7 @@ package osd_pkg;
     logic                    snr_win_done; // short SNR window ended, one cycle
     logic                    snr_win_pass;
     logic                    slip;         // pilot slip correction, one cycle
+    logic                    slip_repaired; // with slip, symbols turned back
     logic signed [SNR_W-1:0] snr;          // last superframe SNR, dB Q8.8
   } osd_lane_evt_t;
 

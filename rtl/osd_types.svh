@@ -43,6 +43,7 @@ typedef struct packed {
   logic [CFG.p-1:0][1:0]                  quad_x;  // hard quadrant, MIMO output X
   logic [CFG.p-1:0][1:0]                  quad_y;  // hard quadrant, MIMO output Y
   logic                                   slip;    // pilot slip corrected in this beat
+  logic                                   slip_repaired;  // with slip, symbols turned back
 } osd_cpr_beat_t;
 
 // -----------------------------------------------------------------------------
