@@ -88,9 +88,14 @@ module tb_osd #(
     assign port.sts_tlast[c]  = 1'b0;
   end
 
+  // A netlist has its configuration built in and no parameter
+`ifdef OSD_TB_NETLIST
+  osd_top dut (
+`else
   osd_top #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk       (clk),
       .rst_n     (port.rst_n),
       .psel      (apb.psel),
@@ -140,8 +145,12 @@ module tb_osd #(
 
   always @(negedge clk) begin
     if (!lol_forced && test != null && test.force_lol_saturated) begin
+`ifdef OSD_TB_NETLIST
+      $fatal(1, "the lol_count force needs the RTL of osd_ctx");
+`else
       force dut.u_ctx.cnt[0].lol_count = '1;
       lol_forced = 1'b1;
+`endif
     end
   end
 
