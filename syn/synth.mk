@@ -2,7 +2,7 @@
 # synth.mk : hierarchical Yosys synthesis and OpenSTA timing on ASAP7
 # =============================================================================
 
-.PHONY: synth synth-unit synth-units syn-design
+.PHONY: synth synth-unit synth-units syn-design gl-netlist syn-gl
 
 FLOW_HOME      ?= /opt/orfs/flow
 SYN_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -113,3 +113,24 @@ $(SYN_DIR)/osd_top/summary.txt: $(SYN_DIR)/osd_top/netlist.v syn/sta.tcl syn/sum
 	syn/summary.sh $(@D) > $@.tmp
 	mv $@.tmp $@
 	cat $@
+
+# -----------------------------------------------------------------------------
+# Gate-level netlist of osd_top at the layout size
+# -----------------------------------------------------------------------------
+# One Yosys job maps the whole block, every module kept, into generic.v
+# (generic gates and flops) and netlist.v (ASAP7 cells and register files).
+GL_SIZE        := NSC=1 P=2 NTAPS=7 SLOT_CYCLES=16 LEAD=4
+GL_DIR         := $(abspath $(BUILD))/synth/nsc1_p2_t7/gl
+GL_MEM         ?= 8000000000
+
+gl-netlist:
+	$(MAKE) syn-gl $(GL_SIZE)
+
+syn-gl: syn-design
+	$(MAKE) $(SYN_DIR)/gl/netlist.v
+
+$(SYN_DIR)/gl/netlist.v: $(SYN_DIR)/design/osd_top.il syn/synth.tcl
+	mkdir -p $(@D)
+	$(SYN_ENV) SYN_STEP=gl SYN_UNIT=osd_top SYN_OUT=$(@D) SYN_DESIGN=$< SYN_FAST= \
+	  /usr/bin/time -v -o $(@D)/yosys.time prlimit --as=$(GL_MEM) \
+	  yosys -q -l $(@D)/yosys.log -c syn/synth.tcl

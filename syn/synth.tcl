@@ -63,17 +63,19 @@ if {$step eq "elab"} {
 }
 
 # -----------------------------------------------------------------------------
-# One unit, or the glue of osd_top with every unit as a black box
+# One unit, the glue of osd_top, or the whole block for gate-level simulation
 # -----------------------------------------------------------------------------
 # Every module is kept as a level of hierarchy, so a module repeated inside a
-# unit, and the lane units themselves, are mapped once.
+# unit, and the lane units themselves, are mapped once. Step gl keeps every
+# unit of osd_top and writes its netlist twice, once in generic gates and
+# flops and once mapped.
 set unit $::env(SYN_UNIT)
 foreach lib $libs {
   read_liberty -lib $lib
 }
 read_rtlil $::env(SYN_DESIGN)
 hierarchy -check -top $unit
-if {$unit eq "osd_top"} {
+if {$unit eq "osd_top" && $step ne "gl"} {
   foreach name $::env(SYN_UNITS) {
     blackbox $name
   }
@@ -147,6 +149,13 @@ chformal -remove
 delete t:\$print
 opt -purge
 
+# Generic netlist, the fallback of the gate-level test. Undefined bits are
+# tied to zero first, as the mapped netlist has them.
+if {$step eq "gl"} {
+  setundef -zero
+  write_verilog -noattr $out/generic.v
+}
+
 # -----------------------------------------------------------------------------
 # Technology mapping
 # -----------------------------------------------------------------------------
@@ -169,8 +178,15 @@ foreach name $::env(SYN_FAST) {
   }
 }
 set speed_modules [concat * {*}[lmap name $fast {list $name %d}]]
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args \
-  {*}$dont_use_args -constr $out/abc.constr -D $period {*}$speed_modules
+
+# The gate-level netlist is simulated and not timed, so every module takes
+# the one-pass script.
+if {$step eq "gl"} {
+  set fast [list *]
+} else {
+  abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args \
+    {*}$dont_use_args -constr $out/abc.constr -D $period {*}$speed_modules
+}
 if {[llength $fast] > 0} {
   abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period {*}$fast
 }
