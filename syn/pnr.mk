@@ -2,7 +2,7 @@
 # pnr.mk : layout of osd pieces with OpenROAD-flow-scripts
 # =============================================================================
 
-.PHONY: pnr pnr-piece pnr-report pnr-gl-reset
+.PHONY: pnr pnr-piece pnr-report pnr-gl-reset gl-smoke gl-reset
 
 # -----------------------------------------------------------------------------
 # Pieces and limits
@@ -62,3 +62,40 @@ pnr-gl-reset:
 	  grep -q "^TEST PASSED" $$dir/gl_reset.log || status=1; \
 	done; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate level: osd_top at the layout size, from make gl-netlist
+# -----------------------------------------------------------------------------
+# gl-smoke runs the smoke test of tb_osd on the netlist in Verilator, with
+# the testbench in its netlist mode (no unit probes, no cover points) and
+# the chained model checking the ports. GL_MODE=generic runs the netlist in
+# generic gates and flops of the same Yosys run instead of the cells.
+# gl-reset starts the netlist from X in Icarus.
+GL_MODE       ?= cells
+GL_BUILD      := $(GL_DIR)/$(GL_MODE)
+GL_NETLIST    := $(GL_DIR)/$(if $(filter generic,$(GL_MODE)),generic.v,netlist.v)
+GL_MODELS     := $(if $(filter generic,$(GL_MODE)),,$(PNR_CELLS)) $(wildcard dv/macro/*.sv)
+GL_PACKAGES   := $(filter rtl/%_pkg.sv,$(shell cat rtl/osd.f))
+GL_TB         := $(filter-out dv/tb/osd_%_probe.sv dv/tb/osd_cover.sv,$(shell cat dv/tb/tb.f))
+GL_PARAMS     := -GNSC=1 -GP=2 -GNTAPS=7 -GSLOT_CYCLES=16 -GLEAD=4
+GL_JOBS       ?= 2
+
+gl-smoke: gl-netlist
+	mkdir -p $(GL_BUILD)
+	/usr/bin/time -v -o $(GL_BUILD)/build.time \
+	  $(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN -DOSD_TB_NETLIST -Irtl $(GL_PACKAGES) $(GL_NETLIST) \
+	  $(GL_MODELS) $(GL_TB) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model/cpp" \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" --top-module tb_osd $(GL_PARAMS) \
+	  -Mdir $(GL_BUILD) -o Vtb_osd --build-jobs $(GL_JOBS) > $(GL_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(GL_BUILD)/build.log; exit 1; }
+	cd $(GL_BUILD) && /usr/bin/time -v -o smoke.time ./Vtb_osd +test=smoke +seed=1 | tee smoke.log
+	grep -q "^TEST PASSED" $(GL_BUILD)/smoke.log
+
+gl-reset: gl-netlist
+	mkdir -p $(GL_BUILD)
+	iverilog -g2012 -o $(GL_BUILD)/gl_reset.vvp dv/gl/tb_gl_osd_top.v $(GL_NETLIST) \
+	  $(GL_MODELS) > $(GL_BUILD)/gl_reset_build.log 2>&1 \
+	  || { tail -40 $(GL_BUILD)/gl_reset_build.log; exit 1; }
+	cd $(GL_BUILD) && /usr/bin/time -v -o gl_reset.time vvp -n gl_reset.vvp | tee gl_reset.log
+	grep -q "^TEST PASSED" $(GL_BUILD)/gl_reset.log
