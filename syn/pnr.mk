@@ -71,9 +71,8 @@ pnr-gl-reset:
 # the chained model checking the ports. GL_MODE=generic runs the netlist in
 # generic gates and flops of the same Yosys run instead of the cells.
 # gl-reset starts the netlist from X in Icarus.
-GL_MODE       ?= cells
 GL_BUILD      := $(GL_DIR)/$(GL_MODE)
-GL_NETLIST    := $(GL_DIR)/$(if $(filter generic,$(GL_MODE)),generic.v,netlist.v)
+GL_NETLIST    := $(GL_DIR)/$(GL_FILE)
 GL_MODELS     := $(if $(filter generic,$(GL_MODE)),,$(PNR_CELLS)) $(wildcard dv/macro/*.sv)
 GL_PACKAGES   := $(filter rtl/%_pkg.sv,$(shell cat rtl/osd.f))
 GL_TB         := $(filter-out dv/tb/osd_%_probe.sv dv/tb/osd_cover.sv,$(shell cat dv/tb/tb.f))

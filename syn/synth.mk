@@ -117,20 +117,25 @@ $(SYN_DIR)/osd_top/summary.txt: $(SYN_DIR)/osd_top/netlist.v syn/sta.tcl syn/sum
 # -----------------------------------------------------------------------------
 # Gate-level netlist of osd_top at the layout size
 # -----------------------------------------------------------------------------
-# One Yosys job maps the whole block, every module kept, into generic.v
-# (generic gates and flops) and netlist.v (ASAP7 cells and register files).
+# One Yosys job takes the whole block, every module kept, to generic.v
+# (generic gates and flops, just before cell mapping) and then to netlist.v
+# (ASAP7 cells and register files). GL_MODE=generic stops after generic.v.
 GL_SIZE        := NSC=1 P=2 NTAPS=7 SLOT_CYCLES=16 LEAD=4
 GL_DIR         := $(abspath $(BUILD))/synth/nsc1_p2_t7/gl
+GL_MODE        ?= cells
+GL_FILE        := $(if $(filter generic,$(GL_MODE)),generic.v,netlist.v)
 GL_MEM         ?= 8000000000
 
 gl-netlist:
 	$(MAKE) syn-gl $(GL_SIZE)
 
 syn-gl: syn-design
-	$(MAKE) $(SYN_DIR)/gl/netlist.v
+	$(MAKE) $(SYN_DIR)/gl/$(GL_FILE)
 
-$(SYN_DIR)/gl/netlist.v: $(SYN_DIR)/design/osd_top.il syn/synth.tcl
+$(SYN_DIR)/gl/generic.v $(SYN_DIR)/gl/netlist.v: $(SYN_DIR)/gl/%.v: $(SYN_DIR)/design/osd_top.il \
+                                                     syn/synth.tcl
 	mkdir -p $(@D)
 	$(SYN_ENV) SYN_STEP=gl SYN_UNIT=osd_top SYN_OUT=$(@D) SYN_DESIGN=$< SYN_FAST= \
-	  /usr/bin/time -v -o $(@D)/yosys.time prlimit --as=$(GL_MEM) \
-	  yosys -q -l $(@D)/yosys.log -c syn/synth.tcl
+	  SYN_GL_MAP=$(if $(filter generic,$*),0,1) \
+	  /usr/bin/time -v -o $(@D)/yosys_$*.time prlimit --as=$(GL_MEM) \
+	  yosys -q -l $(@D)/yosys_$*.log -c syn/synth.tcl

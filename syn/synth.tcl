@@ -154,6 +154,9 @@ opt -purge
 if {$step eq "gl"} {
   setundef -zero
   write_verilog -noattr $out/generic.v
+  if {!$::env(SYN_GL_MAP)} {
+    return
+  }
 }
 
 # -----------------------------------------------------------------------------
