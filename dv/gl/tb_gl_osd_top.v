@@ -105,11 +105,8 @@ module tb_gl_osd_top;
     penable = 1'b0;
     @(negedge clk);
 
-    if (errors != 0) begin
-      $display("TEST FAILED with %0d errors", errors);
-    end else begin
-      $display("TEST PASSED");
-    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
