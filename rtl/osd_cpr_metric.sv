@@ -24,7 +24,9 @@ module osd_cpr_metric
   // ---------------------------------------------------------------------------
   localparam int unsigned NK = BPS_PHASES;
   localparam int unsigned ROT_W = 14;
-  localparam int unsigned RPROD_W = 24;
+  localparam int unsigned PART_W = SYM_W + 11;
+  localparam int unsigned FRAC_W = 10;
+  localparam int unsigned TERM_IDX_W = $clog2(BPS_PHASES * BPS_TERMS);
   localparam int unsigned MET_W = 8;
   localparam int unsigned DIM_W = 7;
   localparam int unsigned SQ_W = 18;
@@ -32,17 +34,53 @@ module osd_cpr_metric
   localparam int unsigned Q4P_W = 23;
   localparam int unsigned G_W = 17;
 
-  typedef logic signed [RPROD_W-1:0] rprod_t;
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [SQ_W-1:0] sq_t;
   typedef logic signed [Q4P_W-1:0] q4p_t;
   typedef logic signed [W_W-1:0] w_t;
 
+  localparam part_t ROUND = part_t'(1) <<< (FRAC_W - 1);
+
+  // ---------------------------------------------------------------------------
+  // Constant table checks
+  // ---------------------------------------------------------------------------
   // The sines are the cosines in reverse order, so each product of the
-  // symbol with a table value is formed once.
+  // symbol with a table value is formed once. Phase 0 passes the symbol.
   for (genvar k = 0; k < NK; k++) begin : g_table_check
     if (BPS_SIN[k] != ((k == 0) ? 12'sd0 : BPS_COS[(NK-k)%NK])) begin : g_fail
       $fatal(1, "osd_cpr_metric: BPS_SIN[%0d] is not BPS_COS[%0d]", k, NK - k);
+    end
+  end
+
+  if (BPS_COS[0] != 12'sd1024) begin : g_zero_fail
+    $fatal(1, "osd_cpr_metric: BPS_COS[0] is not 1024");
+  end
+
+  function automatic int odd_multiple(input int index);
+    return (index == 0) ? 1 : (1 << BPS_ODD_SHIFT[index-1]) + (BPS_ODD_NEG[index-1] ? -1 : 1);
+  endfunction
+
+  function automatic int term_value(input logic [TERM_IDX_W-1:0] index);
+    int value;
+    if (BPS_TERM_OPND[index] < 0) return 0;
+    value = odd_multiple(BPS_TERM_OPND[index]) << BPS_TERM_SHIFT[index];
+    return BPS_TERM_NEG[index] ? -value : value;
+  endfunction
+
+  for (genvar k = 1; k < NK; k++) begin : g_term_check
+    localparam int unsigned Base = k * BPS_TERMS;
+    localparam int PartA = term_value(TERM_IDX_W'(Base)) + term_value(TERM_IDX_W'(Base + 1));
+    localparam int PartB = term_value(TERM_IDX_W'(Base + 2)) + term_value(TERM_IDX_W'(Base + 3));
+    localparam int Total = BPS_B_NEG[k] ? PartA - PartB : PartA + PartB;
+    if (Total != int'(BPS_COS[k])) begin : g_fail
+      $fatal(1, "osd_cpr_metric: terms of phase %0d give %0d", k, Total);
+    end
+    if (BPS_TERM_OPND[Base] < 0 || BPS_TERM_NEG[Base] || BPS_TERM_NEG[Base+2]) begin : g_sign_fail
+      $fatal(1, "osd_cpr_metric: first term of a partial of phase %0d", k);
+    end
+    if (BPS_TERM_OPND[Base+2] >= 0 && BPS_TERM_SHIFT[Base] < FRAC_W) begin : g_round_fail
+      $fatal(1, "osd_cpr_metric: split phase %0d has no whole term", k);
     end
   end
 
@@ -61,49 +99,148 @@ module osd_cpr_metric
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Test-phase rotation and fourth-power products
+  // Odd multiples of the symbol
   // ---------------------------------------------------------------------------
-  rprod_t [NK-1:0] m1_re_q;
-  rprod_t [NK-1:0] m1_im_q;
-  sq_t             v1_rr;
-  sq_t             v1_ii;
-  sq_t             v1_ri;
+  part_t re_odd[BPS_ODDS+1];
+  part_t im_odd[BPS_ODDS+1];
 
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NK; k++) begin
-      m1_re_q[k] <= rprod_t'(u.re) * rprod_t'(BPS_COS[k]);
-      m1_im_q[k] <= rprod_t'(u.im) * rprod_t'(BPS_COS[k]);
+  assign re_odd[0] = part_t'(u.re);
+  assign im_odd[0] = part_t'(u.im);
+
+  for (genvar n = 1; n <= BPS_ODDS; n++) begin : g_odd
+    if (BPS_ODD_NEG[n-1]) begin : g_minus
+      assign re_odd[n] = (re_odd[0] <<< BPS_ODD_SHIFT[n-1]) - re_odd[0];
+      assign im_odd[n] = (im_odd[0] <<< BPS_ODD_SHIFT[n-1]) - im_odd[0];
+    end else begin : g_plus
+      assign re_odd[n] = (re_odd[0] <<< BPS_ODD_SHIFT[n-1]) + re_odd[0];
+      assign im_odd[n] = (im_odd[0] <<< BPS_ODD_SHIFT[n-1]) + im_odd[0];
     end
-    v1_rr <= sq_t'($signed(v_re)) * sq_t'($signed(v_re));
-    v1_ii <= sq_t'($signed(v_im)) * sq_t'($signed(v_im));
-    v1_ri <= sq_t'($signed(v_re)) * sq_t'($signed(v_im));
   end
 
-  // Products with the sine of each test phase
-  rprod_t [NK-1:0] m1_us_re;
-  rprod_t [NK-1:0] m1_us_im;
+  // ---------------------------------------------------------------------------
+  // Partial products, then whole products
+  // ---------------------------------------------------------------------------
+  // The rounding constant of the rotation rides in the product of the
+  // imaginary part, which both rotated outputs that use it add. It is merged
+  // into a whole 1024 term where the phase has one, and added to the whole
+  // product otherwise.
+  logic signed [SYM_W-1:0] m1_re;
+  logic signed [SYM_W-1:0] m1_im;
+  part_t                   m2_re_prod[NK];
+  part_t                   m2_im_prod[NK];
 
-  always_comb begin
-    m1_us_re[0] = '0;
-    m1_us_im[0] = '0;
-    for (int k = 1; k < NK; k++) begin
-      m1_us_re[k] = m1_re_q[NK-k];
-      m1_us_im[k] = m1_im_q[NK-k];
+  always_ff @(posedge clk) begin
+    m1_re <= u.re;
+    m1_im <= u.im;
+  end
+
+  assign m2_re_prod[0] = '0;
+  assign m2_im_prod[0] = '0;
+
+  for (genvar k = 1; k < NK; k++) begin : g_phase
+    localparam int unsigned Base = k * BPS_TERMS;
+    localparam bit Whole = BPS_TERM_SHIFT[Base] >= FRAC_W;
+
+    // Terms
+    part_t re_term[BPS_TERMS];
+    part_t im_term[BPS_TERMS];
+
+    for (genvar t = 0; t < BPS_TERMS; t++) begin : g_term
+      if (BPS_TERM_OPND[Base+t] < 0) begin : g_none
+        assign re_term[t] = '0;
+        assign im_term[t] = '0;
+      end else if (t == 0 && Whole) begin : g_round
+        assign re_term[t] = re_odd[BPS_TERM_OPND[Base+t]] <<< BPS_TERM_SHIFT[Base+t];
+        assign im_term[t] = (im_odd[BPS_TERM_OPND[Base+t]] <<< BPS_TERM_SHIFT[Base+t]) | ROUND;
+      end else begin : g_plain
+        assign re_term[t] = re_odd[BPS_TERM_OPND[Base+t]] <<< BPS_TERM_SHIFT[Base+t];
+        assign im_term[t] = im_odd[BPS_TERM_OPND[Base+t]] <<< BPS_TERM_SHIFT[Base+t];
+      end
+    end
+
+    // Partial A
+    part_t re_a_q;
+    part_t im_a_q;
+
+    if (BPS_TERM_OPND[Base+1] < 0) begin : g_a_one
+      always_ff @(posedge clk) begin
+        re_a_q <= re_term[0];
+        im_a_q <= im_term[0];
+      end
+    end else if (BPS_TERM_NEG[Base+1]) begin : g_a_minus
+      always_ff @(posedge clk) begin
+        re_a_q <= re_term[0] - re_term[1];
+        im_a_q <= im_term[0] - im_term[1];
+      end
+    end else begin : g_a_plus
+      always_ff @(posedge clk) begin
+        re_a_q <= re_term[0] + re_term[1];
+        im_a_q <= im_term[0] + im_term[1];
+      end
+    end
+
+    // Partial B and whole products
+    if (BPS_TERM_OPND[Base+2] < 0) begin : g_b_none
+      assign m2_re_prod[k] = re_a_q;
+      if (Whole) begin : g_merged
+        assign m2_im_prod[k] = im_a_q;
+      end else begin : g_round
+        assign m2_im_prod[k] = im_a_q + ROUND;
+      end
+    end else begin : g_b
+      part_t re_b_q;
+      part_t im_b_q;
+
+      if (BPS_TERM_OPND[Base+3] < 0) begin : g_b_one
+        always_ff @(posedge clk) begin
+          re_b_q <= re_term[2];
+          im_b_q <= im_term[2];
+        end
+      end else if (BPS_TERM_NEG[Base+3]) begin : g_b_minus
+        always_ff @(posedge clk) begin
+          re_b_q <= re_term[2] - re_term[3];
+          im_b_q <= im_term[2] - im_term[3];
+        end
+      end else begin : g_b_plus
+        always_ff @(posedge clk) begin
+          re_b_q <= re_term[2] + re_term[3];
+          im_b_q <= im_term[2] + im_term[3];
+        end
+      end
+
+      if (BPS_B_NEG[k]) begin : g_minus
+        assign m2_re_prod[k] = re_a_q - re_b_q;
+        assign m2_im_prod[k] = im_a_q - im_b_q;
+      end else begin : g_plus
+        assign m2_re_prod[k] = re_a_q + re_b_q;
+        assign m2_im_prod[k] = im_a_q + im_b_q;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Rotated symbols and squares
   // ---------------------------------------------------------------------------
+  sq_t v1_rr;
+  sq_t v1_ii;
+  sq_t v1_ri;
   rot_t [NK-1:0] m2_a;
   rot_t [NK-1:0] m2_b;
-  w_t            v2_re;
-  w_t            v2_im;
+  w_t v2_re;
+  w_t v2_im;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < NK; k++) begin
-      m2_a[k] <= ROT_W'((m1_re_q[k] + m1_us_im[k] + rprod_t'(512)) >>> 10);
-      m2_b[k] <= ROT_W'((m1_im_q[k] - m1_us_re[k] + rprod_t'(512)) >>> 10);
+    v1_rr <= sq_t'($signed(v_re)) * sq_t'($signed(v_re));
+    v1_ii <= sq_t'($signed(v_im)) * sq_t'($signed(v_im));
+    v1_ri <= sq_t'($signed(v_re)) * sq_t'($signed(v_im));
+  end
+
+  always_ff @(posedge clk) begin
+    m2_a[0] <= rot_t'(m1_re);
+    m2_b[0] <= rot_t'(m1_im);
+    for (int k = 1; k < NK; k++) begin
+      m2_a[k] <= ROT_W'((m2_re_prod[k] + m2_im_prod[NK-k]) >>> FRAC_W);
+      m2_b[k] <= ROT_W'((m2_im_prod[k] - m2_re_prod[NK-k]) >>> FRAC_W);
     end
     v2_re <= W_W'((v1_rr - v1_ii + sq_t'(32)) >>> 6);
     v2_im <= W_W'((sq_t'(2) * v1_ri + sq_t'(32)) >>> 6);
@@ -138,5 +275,49 @@ module osd_cpr_metric
     vv_re <= G_W'((v3_rr - v3_ii + q4p_t'(8)) >>> 4);
     vv_im <= G_W'((q4p_t'(2) * v3_ri + q4p_t'(8)) >>> 4);
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Shifts and adds against the products with the constant tables, from the
+  // third cycle on because the pipeline is not reset
+  localparam int unsigned REF_W = 2 * SYM_W;
+
+  typedef logic signed [REF_W-1:0] ref_t;
+
+  rot_t [NK-1:0] ref_a;
+  rot_t [NK-1:0] ref_b;
+
+  always_comb begin
+    for (int k = 0; k < NK; k++) begin
+      ref_t sum_a;
+      ref_t sum_b;
+      sum_a = ref_t'(u.re) * ref_t'(BPS_COS[k]) + ref_t'(u.im) * ref_t'(BPS_SIN[k]);
+      sum_b = ref_t'(u.im) * ref_t'(BPS_COS[k]) - ref_t'(u.re) * ref_t'(BPS_SIN[k]);
+      ref_a[k] = ROT_W'((sum_a + ref_t'(ROUND)) >>> FRAC_W);
+      ref_b[k] = ROT_W'((sum_b + ref_t'(ROUND)) >>> FRAC_W);
+    end
+  end
+
+  for (genvar k = 0; k < NK; k++) begin : g_check
+    a_rotation :
+    assert property (@(posedge clk) 1'b1 |-> ##2 m2_a[k] == $past(
+        ref_a[k], 2
+    ) && m2_b[k] == $past(
+        ref_b[k], 2
+    ));
+
+    // Each level distance saturates at 127
+    a_metric_range :
+    assert property (@(posedge clk) 1'b1 |-> ##4 metric[k] <= MET_W'(2 * 127));
+  end
+
+  a_metric_known :
+  assert property (@(posedge clk) !$isunknown(u) |-> ##4 !$isunknown(metric));
+
+  a_power_known :
+  assert property (@(posedge clk) !$isunknown({v_re, v_im}) |-> ##4 !$isunknown({vv_re, vv_im}));
+`endif
 
 endmodule
