@@ -34,12 +34,16 @@ module osd_tr_nco
   localparam int unsigned TURN_W = 10;
   localparam int unsigned ADDR_W = 8;
   localparam int unsigned TRIG_W = SINTAB_W;
+  localparam int unsigned PAIR_W = IN_W + 1;
+  localparam int unsigned TPAIR_W = TRIG_W + 1;
   localparam int unsigned PROD_W = IN_W + TRIG_W;
   localparam int unsigned SUM_W = PROD_W + 1;
   localparam int unsigned ROT_SHIFT = 11;
 
   typedef logic [NCO_W-1:0] word_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [TPAIR_W-1:0] tpair_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -179,14 +183,21 @@ module osd_tr_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Sine and cosine from the quarter-wave table
+  // Sine and cosine from the quarter-wave table, with the sums of the
+  // three-product form
   // ---------------------------------------------------------------------------
+  // With the sample a + jb and the phase c + js, the derotated sample is
+  // c (a + b) - b (c - s) + j (c (a + b) - a (c + s)), exact like the four
+  // real products it replaces. The sums of the phase are shared by X and Y.
   logic                          valid2_q;
   logic        [NCO_EPOCH_W-1:0] epoch_s2_q;
   osd_in_smp_t                   x2_q       [NS];
   osd_in_smp_t                   y2_q       [NS];
+  pair_t                         x2_sum_q   [NS];
+  pair_t                         y2_sum_q   [NS];
   trig_t                         cos2_q     [NS];
-  trig_t                         sin2_q     [NS];
+  tpair_t                        cms2_q     [NS];
+  tpair_t                        cps2_q     [NS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,34 +211,45 @@ module osd_tr_nco
     if (valid1_q) begin
       epoch_s2_q <= epoch_s1_q;
       for (int k = 0; k < NS; k++) begin
-        logic  [       1:0] quadrant;
-        logic  [ADDR_W-1:0] addr;
-        trig_t              direct;
-        trig_t              mirror;
+        logic   [       1:0] quadrant;
+        logic   [ADDR_W-1:0] addr;
+        trig_t               direct;
+        trig_t               mirror;
+        tpair_t              both;
+        tpair_t              diff;
         quadrant = turn1_q[k][TURN_W-1-:2];
         addr     = turn1_q[k][ADDR_W-1:0];
         direct   = trig_t'(SINTAB[addr]);
         mirror   = trig_t'(SINTAB[~addr]);
+        both     = tpair_t'(mirror) + tpair_t'(direct);
+        diff     = tpair_t'(mirror) - tpair_t'(direct);
+        // cos - sin and cos + sin per quadrant
         case (quadrant)
           2'd0: begin
-            sin2_q[k] <= direct;
             cos2_q[k] <= mirror;
+            cms2_q[k] <= diff;
+            cps2_q[k] <= both;
           end
           2'd1: begin
-            sin2_q[k] <= mirror;
             cos2_q[k] <= -direct;
+            cms2_q[k] <= -both;
+            cps2_q[k] <= diff;
           end
           2'd2: begin
-            sin2_q[k] <= -direct;
             cos2_q[k] <= -mirror;
+            cms2_q[k] <= -diff;
+            cps2_q[k] <= -both;
           end
           default: begin
-            sin2_q[k] <= -mirror;
             cos2_q[k] <= direct;
+            cms2_q[k] <= both;
+            cps2_q[k] <= -diff;
           end
         endcase
-        x2_q[k] <= x1_q[k];
-        y2_q[k] <= y1_q[k];
+        x2_q[k]     <= x1_q[k];
+        y2_q[k]     <= y1_q[k];
+        x2_sum_q[k] <= pair_t'(x1_q[k].re) + pair_t'(x1_q[k].im);
+        y2_sum_q[k] <= pair_t'(y1_q[k].re) + pair_t'(y1_q[k].im);
       end
     end
   end
@@ -235,10 +257,10 @@ module osd_tr_nco
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  // [sample] of xr*cos, xi*sin, xi*cos, xr*sin for X then Y
+  // [sample] of c (a + b), b (c - s), a (c + s) for X then Y
   logic                    valid3_q;
   logic  [NCO_EPOCH_W-1:0] epoch_s3_q;
-  prod_t                   prod3_q    [2][NS][4];
+  prod_t                   prod3_q    [2][NS][3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,14 +274,12 @@ module osd_tr_nco
     if (valid2_q) begin
       epoch_s3_q <= epoch_s2_q;
       for (int k = 0; k < NS; k++) begin
-        prod3_q[0][k][0] <= x2_q[k].re * cos2_q[k];
-        prod3_q[0][k][1] <= x2_q[k].im * sin2_q[k];
-        prod3_q[0][k][2] <= x2_q[k].im * cos2_q[k];
-        prod3_q[0][k][3] <= x2_q[k].re * sin2_q[k];
-        prod3_q[1][k][0] <= y2_q[k].re * cos2_q[k];
-        prod3_q[1][k][1] <= y2_q[k].im * sin2_q[k];
-        prod3_q[1][k][2] <= y2_q[k].im * cos2_q[k];
-        prod3_q[1][k][3] <= y2_q[k].re * sin2_q[k];
+        prod3_q[0][k][0] <= prod_t'(cos2_q[k]) * prod_t'(x2_sum_q[k]);
+        prod3_q[0][k][1] <= prod_t'(x2_q[k].im) * prod_t'(cms2_q[k]);
+        prod3_q[0][k][2] <= prod_t'(x2_q[k].re) * prod_t'(cps2_q[k]);
+        prod3_q[1][k][0] <= prod_t'(cos2_q[k]) * prod_t'(y2_sum_q[k]);
+        prod3_q[1][k][1] <= prod_t'(y2_q[k].im) * prod_t'(cms2_q[k]);
+        prod3_q[1][k][2] <= prod_t'(y2_q[k].re) * prod_t'(cps2_q[k]);
       end
     end
   end
@@ -295,10 +315,10 @@ module osd_tr_nco
     if (valid3_q) begin
       epoch_s4_q <= epoch_s3_q;
       for (int k = 0; k < NS; k++) begin
-        x4_q[k].re <= round_sat(sum_t'(prod3_q[0][k][0]) + sum_t'(prod3_q[0][k][1]));
-        x4_q[k].im <= round_sat(sum_t'(prod3_q[0][k][2]) - sum_t'(prod3_q[0][k][3]));
-        y4_q[k].re <= round_sat(sum_t'(prod3_q[1][k][0]) + sum_t'(prod3_q[1][k][1]));
-        y4_q[k].im <= round_sat(sum_t'(prod3_q[1][k][2]) - sum_t'(prod3_q[1][k][3]));
+        x4_q[k].re <= round_sat(sum_t'(prod3_q[0][k][0]) - sum_t'(prod3_q[0][k][1]));
+        x4_q[k].im <= round_sat(sum_t'(prod3_q[0][k][0]) - sum_t'(prod3_q[0][k][2]));
+        y4_q[k].re <= round_sat(sum_t'(prod3_q[1][k][0]) - sum_t'(prod3_q[1][k][1]));
+        y4_q[k].im <= round_sat(sum_t'(prod3_q[1][k][0]) - sum_t'(prod3_q[1][k][2]));
       end
     end
   end
