@@ -28,7 +28,7 @@ visible.
 
 .. code-block:: text
 
-   in_beat (0) -> phase (1) -> sin, cos (2) -> products (3) -> derotated (4)
+   in_beat (0) -> phase (1) -> cos and sums (2) -> products (3) -> derotated (4)
         -> fill, emit decision (5) -> window (6) -> timing per sample (7)
         -> taps (8) -> Farrow coefficients (9) -> Horner 1 (10)
         -> Horner 2 (11) -> tr_beat (12)
@@ -241,6 +241,18 @@ to the 10-bit output format.
 
    dr = sat_10((xr * cos + xi * sin + 1024) >>> 11)
    di = sat_10((xi * cos - xr * sin + 1024) >>> 11)
+
+The sums are exact, so the hardware forms them from three real products per
+sample instead of four. In the cycle of the table, the sample sum ``xr + xi``
+(10 bits) and the phase sums ``cos - sin`` and ``cos + sin`` (13 bits) are
+registered, the phase sums once for both polarizations. The products
+``cos * (xr + xi)``, ``xi * (cos - sin)`` and ``xr * (cos + sin)`` are
+registered in the next cycle, and their differences give the two sums above.
+
+.. code-block:: text
+
+   xr * cos + xi * sin = cos * (xr + xi) - xi * (cos - sin)
+   xi * cos - xr * sin = cos * (xr + xi) - xr * (cos + sin)
 
 The derotated beat, its epoch ``E`` and its valid bit are visible in cycle
 ``t + 4``.
