@@ -17,10 +17,10 @@ module osd_acq_cmul
     output cpx_t product
 );
 
-  cpx_t       base_q;
-  logic [1:0] quadrant_q;
-  cpx_t       twiddle_q;
-  cprod_t     prod_q;
+  cpx_t         base_q;
+  logic   [1:0] quadrant_q;
+  cpx_t         twiddle_q;
+  cprod_t       prod_q;
 
   // Quarter-circle entry, read a cycle ahead so that only the quadrant turn
   // sits in front of twiddle_q. It loads in every cycle because the next
@@ -37,5 +37,33 @@ module osd_acq_cmul
       product   <= cmul_round(prod_q);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned NORM_W = 2 * FFT_W + 1;
+  localparam logic signed [NORM_W-1:0] NORM_ONE = NORM_W'(1) <<< (2 * TW_FRAC);
+  localparam logic signed [NORM_W-1:0] NORM_TOL = NORM_W'(1) <<< (TW_FRAC + 2);
+
+  logic signed [NORM_W-1:0] norm_re;
+  logic signed [NORM_W-1:0] norm_im;
+  logic signed [NORM_W-1:0] norm;
+
+  assign norm_re = NORM_W'(twiddle_q.re) * NORM_W'(twiddle_q.re);
+  assign norm_im = NORM_W'(twiddle_q.im) * NORM_W'(twiddle_q.im);
+  assign norm    = norm_re + norm_im;
+
+  // A loaded twiddle lies on the unit circle within its rounding, from the
+  // second cycle on because the table read is not reset
+  a_twiddle_norm :
+  assert property (@(posedge clk) 1'b1 ##1 en |=> norm > NORM_ONE - NORM_TOL && norm < NORM_ONE + NORM_TOL);
+
+  a_unit_twiddle :
+  assert property (@(posedge clk) en && unit |=> twiddle_q.re == (FFT_W'(1) <<< TW_FRAC) && twiddle_q.im == '0);
+
+  a_controls_known :
+  assert property (@(posedge clk) !$isunknown(en) && (en -> !$isunknown(unit)));
+`endif
 
 endmodule

@@ -20,12 +20,12 @@ module osd_acq_corr (
   typedef logic [1:0] angle_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  function automatic angle_t angle(input logic [1:0] code);
+  function automatic angle_t code_angle(input logic [1:0] code);
     return {code[0], code[1] ^ code[0]};
   endfunction
 
   function automatic angle_t hdr_angle(input logic pol, input logic [5:0] m);
-    return !pol ? angle(osd_frame_pkg::HDR_X[m]) : angle(osd_frame_pkg::HDR_Y[m]);
+    return !pol ? code_angle(osd_frame_pkg::HDR_X[m]) : code_angle(osd_frame_pkg::HDR_Y[m]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -35,7 +35,7 @@ module osd_acq_corr (
   // each match is one bit of the decoded window. Every symbol matches exactly
   // one quarter turn, so the count of the last turn is the header length less
   // the other three.
-  logic   [3:0] part_q[2][3][GROUPS];
+  logic   [3:0] part_q [2][3] [GROUPS];
   count_t       count_q[2][3];
 
   always_ff @(posedge clk) begin
@@ -45,7 +45,7 @@ module osd_acq_corr (
           logic [3:0] sum;
           sum = '0;
           for (int m = 8 * g; m < 8 * g + 8; m++) begin
-            sum = sum + 4'(win[m][angle_t'(hdr_angle(1'(h), 6'(m)) + angle_t'(r))]);
+            sum = sum + 4'(win[m][angle_t'(hdr_angle(1'(h), 6'(m))+angle_t'(r))]);
           end
           part_q[h][r][g] <= sum;
         end
@@ -74,5 +74,34 @@ module osd_acq_corr (
       count[h][3] = count_t'(HDR_LEN) - count_q[h][0] - count_q[h][1] - count_q[h][2];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The count of the last turn relies on one index per symbol
+  for (genvar m = 0; m < HDR_LEN; m++) begin : g_one_hot
+    a_one_index :
+    assert property (@(posedge clk) !$isunknown(win[m]) |-> $onehot(win[m]));
+  end
+
+  // Counts against a direct count of every turn, from the third cycle on
+  // because the counts are not reset
+  logic [1:0][3:0][COUNT_W-1:0] direct;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int r = 0; r < 4; r++) begin
+        direct[h][r] = '0;
+        for (int m = 0; m < HDR_LEN; m++) begin
+          direct[h][r] += COUNT_W'(win[m][angle_t'(hdr_angle(1'(h), 6'(m))+angle_t'(r))]);
+        end
+      end
+    end
+  end
+
+  a_counts :
+  assert property (@(posedge clk) 1'b1 |-> ##2 count == $past(direct, 2));
+`endif
 
 endmodule

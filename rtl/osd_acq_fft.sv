@@ -141,4 +141,18 @@ module osd_acq_fft
 
   assign dout = row_in[P_LOG];
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_index_ahead :
+  assert property (@(posedge clk) 1'b1 ##1 en |-> idx == $past(idx_next));
+
+  a_column_bin :
+  assert property (@(posedge clk) !$isunknown(idx_next) |-> col_bin < 8'(POINTS));
+
+  a_controls_known :
+  assert property (@(posedge clk) !$isunknown({en, idx, idx_next}));
+`endif
+
 endmodule

@@ -35,4 +35,30 @@ module osd_acq_quad
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam logic signed [FFT_W-1:0] SQ_LIMIT = FFT_W'(1) <<< (2 * SYM_W - 2 - 8);
+
+  a_squares :
+  assert property (@(posedge clk) en |=> sq_aa_q >= 0 && sq_bb_q >= 0);
+
+  // The real part of the square has headroom, so it never saturates
+  a_square_range :
+  assert property (@(posedge clk) en ##1 en [-> 1] |=> sq_q.re >= -SQ_LIMIT && sq_q.re <= SQ_LIMIT);
+
+  logic sym_known;
+  logic quad_known;
+
+  assign sym_known  = !$isunknown(sym);
+  assign quad_known = !$isunknown(quad);
+
+  a_quad_known :
+  assert property (@(posedge clk) en && sym_known ##1 en [-> 1] ##1 en [-> 1] ##1 en [-> 1] |=> quad_known);
+
+  a_enable_known :
+  assert property (@(posedge clk) !$isunknown(en));
+`endif
+
 endmodule

@@ -117,4 +117,27 @@ module osd_acq_sdf
 
   assign dout = stage_in[STAGES];
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The twiddles are read a cycle ahead, so the index of an advance must be
+  // the next index of the cycle before
+  a_index_step :
+  assert property (@(posedge clk) idx_next == idx + IDX_W'(en));
+
+  a_index_ahead :
+  assert property (@(posedge clk) 1'b1 ##1 en |-> idx == $past(idx_next));
+
+  a_controls_known :
+  assert property (@(posedge clk) !$isunknown({en, idx, idx_next}));
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_check
+    if (POINTS >> (s + 1) <= 2) begin : g_turn
+      a_turn_exponent :
+      assert property (@(posedge clk) g_stage[s].exponent == 8'd0 || g_stage[s].exponent == 8'd64);
+    end
+  end
+`endif
+
 endmodule

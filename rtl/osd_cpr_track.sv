@@ -70,4 +70,63 @@ module osd_cpr_track
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The three-product form needs the tap sums of the parts
+  logic sums_match;
+
+  always_comb begin
+    sums_match = 1'b1;
+    for (int t = 0; t < NT; t++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int q = 0; q < 2; q++) begin
+          logic signed [J_W:0] sum;
+          sum = (J_W + 1)'($signed(tap_re[t][p][q])) + (J_W + 1)'($signed(tap_im[t][p][q]));
+          sums_match &= $signed(tap_sum[t][p][q]) == sum;
+        end
+      end
+    end
+  end
+
+  a_tap_sums :
+  assert property (@(posedge clk) sums_match);
+
+  // Against the four real products, from the third cycle on because the
+  // products are not reset
+  tsum_t [1:0][NT-1:0] plain_re;
+  tsum_t [1:0][NT-1:0] plain_im;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int t = 0; t < NT; t++) begin
+        plain_re[p][t] = '0;
+        plain_im[p][t] = '0;
+        for (int q = 0; q < 2; q++) begin
+          tsum_t a;
+          tsum_t b;
+          tsum_t c;
+          tsum_t d;
+          a = tsum_t'($signed(tap_re[t][p][q]));
+          b = tsum_t'($signed(tap_im[t][p][q]));
+          c = tsum_t'(sym[t][q].re);
+          d = tsum_t'(sym[t][q].im);
+          plain_re[p][t] += a * c - b * d;
+          plain_im[p][t] += a * d + b * c;
+        end
+      end
+    end
+  end
+
+  tsum_t [1:0][1:0][NT-1:0] plain;
+  tsum_t [1:0][1:0][NT-1:0] sums;
+
+  assign plain = {plain_re, plain_im};
+  assign sums  = {sum_re, sum_im};
+
+  a_products :
+  assert property (@(posedge clk) 1'b1 |-> ##2 sums == $past(plain, 2));
+`endif
+
 endmodule
