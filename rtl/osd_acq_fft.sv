@@ -53,6 +53,18 @@ module osd_acq_fft
   assign col_next = idx_next - IDX_W'(COL_LAT);
   assign col_bin  = bitrev(8'(col_next & IDX_W'(POINTS - 1)), COL_STAGES);
 
+  // Bin times a column number, as shifts and adds
+  function automatic logic [7:0] times_column(input logic [7:0] bin, input int unsigned column);
+    logic [7:0] result;
+    result = '0;
+    for (int b = 0; b < P_LOG; b++) begin
+      if (column[b]) begin
+        result = result + (bin << b);
+      end
+    end
+    return result;
+  endfunction
+
   for (genvar i = 0; i < P; i++) begin : g_mid
     cpx_t data_q;
 
@@ -79,7 +91,7 @@ module osd_acq_fft
       osd_acq_cmul u_cmul (
           .clk     (clk),
           .en      (en),
-          .exponent(8'(i * col_bin)),
+          .exponent(times_column(col_bin, i)),
           .unit    (1'b0),
           .data    (data_q),
           .product (row_in[0][i])

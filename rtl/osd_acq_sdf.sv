@@ -19,6 +19,11 @@ module osd_acq_sdf
 
   localparam int unsigned POINTS = FFT_POINTS / CFG.p;
   localparam int unsigned STAGES = $clog2(POINTS);
+  localparam int unsigned P_LOG = $clog2(CFG.p);
+
+  if (CFG.p != (1 << P_LOG)) begin : g_p_fail
+    $fatal(1, "osd_acq_sdf: P is not a power of two");
+  end
 
   // Input offset of a stage, in advances, from the column input
   function automatic int unsigned stage_offset(input int unsigned stage);
@@ -59,7 +64,7 @@ module osd_acq_sdf
     always_comb begin
       logic [7:0] pos;
       pos      = (SPAN == 1) ? 8'd0 : 8'(local_next & IDX_W'(SPAN - 1));
-      exponent = 8'((32'(pos) << s) * CFG.p);
+      exponent = 8'(32'(pos) << (s + P_LOG));
     end
 
     // Butterfly and delay line
