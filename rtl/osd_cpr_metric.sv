@@ -158,63 +158,48 @@ module osd_cpr_metric
       end
     end
 
-    // Partial A
-    part_t re_a_q;
-    part_t im_a_q;
+    // Partials A and B from terms 0 and 1, and 2 and 3
+    part_t re_part_q[2];
+    part_t im_part_q[2];
 
-    if (BPS_TERM_OPND[Base+1] < 0) begin : g_a_one
-      always_ff @(posedge clk) begin
-        re_a_q <= re_term[0];
-        im_a_q <= im_term[0];
-      end
-    end else if (BPS_TERM_NEG[Base+1]) begin : g_a_minus
-      always_ff @(posedge clk) begin
-        re_a_q <= re_term[0] - re_term[1];
-        im_a_q <= im_term[0] - im_term[1];
-      end
-    end else begin : g_a_plus
-      always_ff @(posedge clk) begin
-        re_a_q <= re_term[0] + re_term[1];
-        im_a_q <= im_term[0] + im_term[1];
+    for (genvar h = 0; h < 2; h++) begin : g_partial
+      localparam int unsigned First = Base + 2 * h;
+
+      if (BPS_TERM_OPND[First] < 0) begin : g_none
+        assign re_part_q[h] = '0;
+        assign im_part_q[h] = '0;
+      end else if (BPS_TERM_OPND[First+1] < 0) begin : g_one
+        always_ff @(posedge clk) begin
+          re_part_q[h] <= re_term[2*h];
+          im_part_q[h] <= im_term[2*h];
+        end
+      end else if (BPS_TERM_NEG[First+1]) begin : g_minus
+        always_ff @(posedge clk) begin
+          re_part_q[h] <= re_term[2*h] - re_term[2*h+1];
+          im_part_q[h] <= im_term[2*h] - im_term[2*h+1];
+        end
+      end else begin : g_plus
+        always_ff @(posedge clk) begin
+          re_part_q[h] <= re_term[2*h] + re_term[2*h+1];
+          im_part_q[h] <= im_term[2*h] + im_term[2*h+1];
+        end
       end
     end
 
-    // Partial B and whole products
-    if (BPS_TERM_OPND[Base+2] < 0) begin : g_b_none
-      assign m2_re_prod[k] = re_a_q;
+    // Whole products
+    if (BPS_TERM_OPND[Base+2] < 0) begin : g_one_part
+      assign m2_re_prod[k] = re_part_q[0];
       if (Whole) begin : g_merged
-        assign m2_im_prod[k] = im_a_q;
+        assign m2_im_prod[k] = im_part_q[0];
       end else begin : g_round
-        assign m2_im_prod[k] = im_a_q + ROUND;
+        assign m2_im_prod[k] = im_part_q[0] + ROUND;
       end
-    end else begin : g_b
-      part_t re_b_q;
-      part_t im_b_q;
-
-      if (BPS_TERM_OPND[Base+3] < 0) begin : g_b_one
-        always_ff @(posedge clk) begin
-          re_b_q <= re_term[2];
-          im_b_q <= im_term[2];
-        end
-      end else if (BPS_TERM_NEG[Base+3]) begin : g_b_minus
-        always_ff @(posedge clk) begin
-          re_b_q <= re_term[2] - re_term[3];
-          im_b_q <= im_term[2] - im_term[3];
-        end
-      end else begin : g_b_plus
-        always_ff @(posedge clk) begin
-          re_b_q <= re_term[2] + re_term[3];
-          im_b_q <= im_term[2] + im_term[3];
-        end
-      end
-
-      if (BPS_B_NEG[k]) begin : g_minus
-        assign m2_re_prod[k] = re_a_q - re_b_q;
-        assign m2_im_prod[k] = im_a_q - im_b_q;
-      end else begin : g_plus
-        assign m2_re_prod[k] = re_a_q + re_b_q;
-        assign m2_im_prod[k] = im_a_q + im_b_q;
-      end
+    end else if (BPS_B_NEG[k]) begin : g_minus
+      assign m2_re_prod[k] = re_part_q[0] - re_part_q[1];
+      assign m2_im_prod[k] = im_part_q[0] - im_part_q[1];
+    end else begin : g_plus
+      assign m2_re_prod[k] = re_part_q[0] + re_part_q[1];
+      assign m2_im_prod[k] = im_part_q[0] + im_part_q[1];
     end
   end
 
