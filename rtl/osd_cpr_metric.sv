@@ -159,47 +159,46 @@ module osd_cpr_metric
     end
 
     // Partials A and B from terms 0 and 1, and 2 and 3
-    part_t re_part_q[2];
-    part_t im_part_q[2];
-
     for (genvar h = 0; h < 2; h++) begin : g_partial
       localparam int unsigned First = Base + 2 * h;
 
-      if (BPS_TERM_OPND[First] < 0) begin : g_none
-        assign re_part_q[h] = '0;
-        assign im_part_q[h] = '0;
-      end else if (BPS_TERM_OPND[First+1] < 0) begin : g_one
-        always_ff @(posedge clk) begin
-          re_part_q[h] <= re_term[2*h];
-          im_part_q[h] <= im_term[2*h];
-        end
-      end else if (BPS_TERM_NEG[First+1]) begin : g_minus
-        always_ff @(posedge clk) begin
-          re_part_q[h] <= re_term[2*h] - re_term[2*h+1];
-          im_part_q[h] <= im_term[2*h] - im_term[2*h+1];
-        end
-      end else begin : g_plus
-        always_ff @(posedge clk) begin
-          re_part_q[h] <= re_term[2*h] + re_term[2*h+1];
-          im_part_q[h] <= im_term[2*h] + im_term[2*h+1];
+      if (BPS_TERM_OPND[First] >= 0) begin : g_used
+        part_t re_q;
+        part_t im_q;
+
+        if (BPS_TERM_OPND[First+1] < 0) begin : g_one
+          always_ff @(posedge clk) begin
+            re_q <= re_term[2*h];
+            im_q <= im_term[2*h];
+          end
+        end else if (BPS_TERM_NEG[First+1]) begin : g_minus
+          always_ff @(posedge clk) begin
+            re_q <= re_term[2*h] - re_term[2*h+1];
+            im_q <= im_term[2*h] - im_term[2*h+1];
+          end
+        end else begin : g_plus
+          always_ff @(posedge clk) begin
+            re_q <= re_term[2*h] + re_term[2*h+1];
+            im_q <= im_term[2*h] + im_term[2*h+1];
+          end
         end
       end
     end
 
     // Whole products
     if (BPS_TERM_OPND[Base+2] < 0) begin : g_one_part
-      assign m2_re_prod[k] = re_part_q[0];
+      assign m2_re_prod[k] = g_partial[0].g_used.re_q;
       if (Whole) begin : g_merged
-        assign m2_im_prod[k] = im_part_q[0];
+        assign m2_im_prod[k] = g_partial[0].g_used.im_q;
       end else begin : g_round
-        assign m2_im_prod[k] = im_part_q[0] + ROUND;
+        assign m2_im_prod[k] = g_partial[0].g_used.im_q + ROUND;
       end
     end else if (BPS_B_NEG[k]) begin : g_minus
-      assign m2_re_prod[k] = re_part_q[0] - re_part_q[1];
-      assign m2_im_prod[k] = im_part_q[0] - im_part_q[1];
+      assign m2_re_prod[k] = g_partial[0].g_used.re_q - g_partial[1].g_used.re_q;
+      assign m2_im_prod[k] = g_partial[0].g_used.im_q - g_partial[1].g_used.im_q;
     end else begin : g_plus
-      assign m2_re_prod[k] = re_part_q[0] + re_part_q[1];
-      assign m2_im_prod[k] = im_part_q[0] + im_part_q[1];
+      assign m2_re_prod[k] = g_partial[0].g_used.re_q + g_partial[1].g_used.re_q;
+      assign m2_im_prod[k] = g_partial[0].g_used.im_q + g_partial[1].g_used.im_q;
     end
   end
 
