@@ -19,6 +19,11 @@ module osd_acq_sdf
 
   localparam int unsigned POINTS = FFT_POINTS / CFG.p;
   localparam int unsigned STAGES = $clog2(POINTS);
+  localparam int unsigned P_LOG = $clog2(CFG.p);
+
+  if (CFG.p != (1 << P_LOG)) begin : g_p_fail
+    $fatal(1, "osd_acq_sdf: P is not a power of two");
+  end
 
   // Input offset of a stage, in advances, from the column input
   function automatic int unsigned stage_offset(input int unsigned stage);
@@ -59,7 +64,7 @@ module osd_acq_sdf
     always_comb begin
       logic [7:0] pos;
       pos      = (SPAN == 1) ? 8'd0 : 8'(local_next & IDX_W'(SPAN - 1));
-      exponent = 8'((32'(pos) << s) * CFG.p);
+      exponent = 8'(32'(pos) << (s + P_LOG));
     end
 
     // Butterfly and delay line
@@ -116,5 +121,28 @@ module osd_acq_sdf
   end
 
   assign dout = stage_in[STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The twiddles are read a cycle ahead, so the index of an advance must be
+  // the next index of the cycle before
+  a_index_step :
+  assert property (@(posedge clk) idx_next == idx + IDX_W'(en));
+
+  a_index_ahead :
+  assert property (@(posedge clk) 1'b1 ##1 en |-> idx == $past(idx_next));
+
+  a_controls_known :
+  assert property (@(posedge clk) !$isunknown({en, idx, idx_next}));
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_check
+    if (POINTS >> (s + 1) <= 2) begin : g_turn
+      a_turn_exponent :
+      assert property (@(posedge clk) g_stage[s].exponent == 8'd0 || g_stage[s].exponent == 8'd64);
+    end
+  end
+`endif
 
 endmodule
