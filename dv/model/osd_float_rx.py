@@ -29,6 +29,8 @@ TR_LAT      = 12
 MIMO_LAT    = 8
 CPR_LAT     = 24
 TRK_DELAY   = 29                  # tracker update to the first beat using it
+ROT_DELAY   = 44                  # rotator update to the first beat using it
+ROT_FRAC    = 20                  # fraction bits of the rotator accumulators
 FOE_POINTS  = 256
 FOE_PERIODS = 8
 HDR_SYNC_MIN = 48
@@ -90,6 +92,8 @@ class RxCfg:
     cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
     trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
+    rot_step: float = 0.0             # input rotator step, 0 for off
+    rot_leak: float = 0.0             # rotator leak toward identity per update
     cpr_window: int = 32
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
@@ -246,6 +250,7 @@ class Lane:
         # osd_mimo
         self.bank = np.zeros((4, self.ntaps), dtype=complex)
         self.hist = np.zeros((2, self.ntaps - 1), dtype=complex)
+        self.rot_reset()
         # osd_cpr
         self.jones = self.identity()
         self.jones_pending = collections.deque()
@@ -295,6 +300,7 @@ class Lane:
         self.nco_epoch += 1
         self.jones = self.identity()
         self.jones_pending.clear()
+        self.rot_reset()
         self.psi_last = None
         self.framed = False
         self.swap = 0
@@ -419,6 +425,45 @@ class Lane:
         b = self.bank
         y = np.stack([win[0] @ b[0] + win[1] @ b[1], win[0] @ b[2] + win[1] @ b[3]])
         return y / 128.0, win
+
+    # --------------------------------------------------------------------------
+    # osd_mimo input rotator
+    # --------------------------------------------------------------------------
+    def rot_reset(self):
+        self.rot = np.eye(2, dtype=complex)
+        self.rot_acc = np.eye(2, dtype=complex)
+        self.rot_pending = collections.deque()
+        self.rot_beats = {}
+        self.rot_raw = np.zeros((2, self.centre), dtype=complex)
+
+    def rot_apply(self, s, cycle):
+        """Samples of a beat through the rotator value of the cycle it enters."""
+        while self.rot_pending and self.rot_pending[0][0] <= cycle:
+            self.rot = self.rot_pending.popleft()[1]
+        return self.rot @ s
+
+    def rot_keep(self, s, y, tag):
+        """Outputs of the two picks and the input samples at their centre taps."""
+        ext = np.concatenate([self.rot_raw, s], axis=1)
+        self.rot_raw = ext[:, ext.shape[1] - self.centre:]
+        j0 = tag["beat_idx"] % (self.p // 2)
+        picks = np.array([j0, j0 + self.p // 2])
+        self.rot_beats[tag["stream"]] = (y[:, picks], ext[:, 2 * picks])
+        if len(self.rot_beats) > 64:
+            self.rot_beats.pop(next(iter(self.rot_beats)))
+
+    def rot_update(self, out, state, cycle):
+        """Error of the picks back through the centre taps, step and leak."""
+        kept = self.rot_beats.pop(out["tag"]["stream"], None)
+        if not self.cfg.rot_step or kept is None or state not in (SYNC, TRACK):
+            return
+        y, u = kept
+        taps = self.bank[:, self.centre].reshape(2, 2)
+        eps = np.conj(taps).T @ (out["ref"] - y) * 128.0
+        grad = eps @ np.conj(u).T / 2.0 ** ROT_FRAC
+        leak = self.cfg.rot_leak * (self.rot_acc - np.eye(2))
+        self.rot_acc = self.rot_acc + self.cfg.rot_step * grad - leak
+        self.rot_pending.append((cycle + ROT_DELAY, self.rot_acc.copy()))
 
     # --------------------------------------------------------------------------
     # osd_cpr, header lane and osd_demap
@@ -913,7 +958,8 @@ class Receiver:
                        stream=lane.beat_count * lane.p, nco_epoch=lane.nco_epoch,
                        framed=lane.framed, state=self.state[c], cycle=cyc, cycle_now=cyc)
             lane.beat_count += 1
-            y, win = lane.mimo(s)
+            y, win = lane.mimo(lane.rot_apply(s, cyc))
+            lane.rot_keep(s, y, tag)
             j0 = tag["beat_idx"] % (lane.p // 2)
             picks = [j0, j0 + lane.p // 2]
             self.windows[c][tag["stream"]] = (win[:, picks, :], tag)
@@ -924,6 +970,7 @@ class Receiver:
             out = lane.cpr_accept(y, tag)
             if out is not None:
                 out["tag"]["cycle_now"] = cyc
+                lane.rot_update(out, self.state[c], cyc)
                 self.exports[c].append((cyc + TR_LAT + MIMO_LAT + CPR_LAT, out))
                 self.after_cpr(c, out)
 
