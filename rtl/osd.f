@@ -6,6 +6,7 @@ rtl/osd_demap_log_pkg.sv
 rtl/osd_acq_twiddle_pkg.sv
 rtl/osd_acq_pkg.sv
 rtl/osd_upd_pkg.sv
+rtl/osd_mimo_pkg.sv
 rtl/osd_ram_1r1w.sv
 rtl/osd_rst_sync.sv
 rtl/osd_tr_nco.sv
@@ -18,6 +19,8 @@ rtl/osd_tr_cordic.sv
 rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
 rtl/osd_mimo_slice.sv
+rtl/osd_mimo_rot.sv
+rtl/osd_mimo_rot_upd.sv
 rtl/osd_mimo.sv
 rtl/osd_cpr_metric.sv
 rtl/osd_cpr_window.sv

@@ -97,14 +97,17 @@ module osd_lane
     .tr_beat_t (tr_beat_t),
     .eq_beat_t (eq_beat_t),
     .win_t     (win_t),
+    .dd_ref_t  (dd_ref_t),
     .bank_req_t(bank_req_t),
     .bank_rsp_t(bank_rsp_t)
   ) u_mimo (
     .clk     (clk),
     .rst_n   (rst_n),
+    .ctx_cfg (ctx_cfg),
     .ctl     (ctl),
     .tr_beat (tr_beat),
     .eq_beat (eq_beat),
+    .dd_ref  (dd_ref),
     .win     (win),
     .bank_req(bank_req),
     .bank_rsp(bank_rsp)

@@ -1,28 +1,34 @@
 // =============================================================================
-// osd_mimo.sv : T/2-spaced 2x2 butterfly with two tap banks
+// osd_mimo.sv : input rotator and T/2-spaced 2x2 butterfly
 // =============================================================================
 
 module osd_mimo
   import osd_pkg::*;
+  import osd_mimo_pkg::*;
 #(
     parameter osd_cfg_t CFG        = OSD_CFG_DEFAULT,
     parameter type      tr_beat_t  = logic,
     parameter type      eq_beat_t  = logic,
     parameter type      win_t      = logic,
+    parameter type      dd_ref_t   = logic,
     parameter type      bank_req_t = logic,
     parameter type      bank_rsp_t = logic
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Only the clear bit is used, the rest of the control word is for other units
+    // Only the rotator fields and the state, clear and CMA entry are used
     /* verilator lint_off UNUSEDSIGNAL */
+    input osd_ctx_cfg_t ctx_cfg,
     input osd_ctx_ctl_t ctl,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Beats
     input  tr_beat_t tr_beat,
     output eq_beat_t eq_beat,
+
+    // References from osd_cpr
+    input dd_ref_t dd_ref,
 
     // Engine
     output win_t      win,
@@ -41,10 +47,47 @@ module osd_mimo
   localparam int unsigned SMP_SUM_W = SMP_W + 1;
   localparam int unsigned TAP_SUM_W = TAP_W + 1;
   localparam int unsigned STAGES = MIMO_LAT;
+  localparam int unsigned CENTRE = 2 * (NTAPS / 4);
 
   localparam logic [BEAT_IDX_W-1:0] PICK_MASK = BEAT_IDX_W'(HALF_P - 1);
 
   typedef osd_tap_t [3:0][NTAPS-1:0] bank_t;
+
+  // ---------------------------------------------------------------------------
+  // Input rotator
+  // ---------------------------------------------------------------------------
+  osd_rot_mat_t       rot;
+  tr_beat_t           rot_beat;
+  osd_tap_t     [3:0] centre;
+
+  osd_mimo_rot #(
+      .CFG      (CFG),
+      .tr_beat_t(tr_beat_t)
+  ) u_rot (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (ctl.clear),
+      .rot     (rot),
+      .tr_beat (tr_beat),
+      .rot_beat(rot_beat)
+  );
+
+  osd_mimo_rot_upd #(
+      .CFG      (CFG),
+      .tr_beat_t(tr_beat_t),
+      .eq_beat_t(eq_beat_t),
+      .dd_ref_t (dd_ref_t)
+  ) u_rot_upd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctx_cfg(ctx_cfg),
+      .ctl    (ctl),
+      .tr_beat(tr_beat),
+      .eq_beat(eq_beat),
+      .dd_ref (dd_ref),
+      .centre (centre),
+      .rot    (rot)
+  );
 
   // ---------------------------------------------------------------------------
   // Bank control
@@ -64,7 +107,7 @@ module osd_mimo
   osd_tag_t [STAGES-1:1] stage_tag;
 
   assign inactive        = ~active_q;
-  assign beat_in         = tr_beat.valid & ~ctl.clear;
+  assign beat_in         = rot_beat.valid & ~ctl.clear;
   assign inactive_in_use = stage_valid[1] & (stage_tag[1].bank == inactive);
   assign load_ok         = ~swap_pending_q & ~inactive_in_use;
   assign load_accept     = bank_req.load & load_ok & ~ctl.clear;
@@ -106,6 +149,12 @@ module osd_mimo
   end
 
   always_comb begin
+    for (int f = 0; f < 4; f++) begin
+      centre[f] = bank[active_q][f][CENTRE];
+    end
+  end
+
+  always_comb begin
     bank_rsp              = '0;
     bank_rsp.active       = active_q;
     bank_rsp.swap_pending = swap_pending_q;
@@ -113,7 +162,7 @@ module osd_mimo
   end
 
   // ---------------------------------------------------------------------------
-  // Sample history and extended window
+  // Sample history and extended window, rotated samples
   // ---------------------------------------------------------------------------
   osd_smp_t [1:0][HIST-1:0] hist;
   osd_smp_t [1:0][ EXT-1:0] ext;
@@ -124,8 +173,8 @@ module osd_mimo
       ext[1][n] = hist[1][n];
     end
     for (int i = 0; i < 2 * P; i++) begin
-      ext[0][HIST+i] = tr_beat.x[i];
-      ext[1][HIST+i] = tr_beat.y[i];
+      ext[0][HIST+i] = rot_beat.x[i];
+      ext[1][HIST+i] = rot_beat.y[i];
     end
   end
 
@@ -157,7 +206,7 @@ module osd_mimo
   end
 
   always_ff @(posedge clk) begin
-    stage_tag[1]      <= tr_beat.tag;
+    stage_tag[1]      <= rot_beat.tag;
     stage_tag[1].bank <= active_q;
     for (int s = 2; s < STAGES; s++) begin
       stage_tag[s] <= stage_tag[s-1];
@@ -185,10 +234,10 @@ module osd_mimo
   end
 
   always_ff @(posedge clk) begin
-    win_tag_q      <= tr_beat.tag;
+    win_tag_q      <= rot_beat.tag;
     win_tag_q.bank <= active_q;
     for (int jj = 0; jj < HALF_P; jj++) begin
-      if ((tr_beat.tag.beat_idx & PICK_MASK) == BEAT_IDX_W'(jj)) begin
+      if ((rot_beat.tag.beat_idx & PICK_MASK) == BEAT_IDX_W'(jj)) begin
         for (int q = 0; q < 2; q++) begin
           for (int k = 0; k < NTAPS; k++) begin
             win_smp_q[0][q][k] <= ext[q][HIST+2*jj-k];
@@ -319,6 +368,10 @@ module osd_mimo
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_in ##1 (!ctl.clear) [* STAGES - 1] |=> eq_beat.valid);
+
+  a_latency_with_rotator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tr_beat.valid && !ctl.clear ##1 (!ctl.clear) [* ROT_LAT + STAGES - 1] |=> eq_beat.valid);
 
   a_no_spurious_output :
   assert property (@(posedge clk) disable iff (!rst_n) eq_beat.valid |-> $past(beat_in, STAGES));

@@ -472,9 +472,9 @@ stage, from the registered samples and the taps of the beat's bank, and
 every slice takes them from there. Each of the three products is exact in
 23 bits, so the result equals that of the four-product form of section 3.3
 bit for bit. In the rotator, ``a + b`` of each input sample is shared by
-both rotated polarizations, and ``d - c`` and ``c + d`` (15 bits) of ``R``
-are registered with ``R``. The rotator costs ``8P`` complex products per
-beat, or ``24P`` real multipliers. The update uses 64 real multipliers of
+both rotated polarizations, and ``d - c`` and ``c + d`` (15 bits) are formed
+from the ``R`` register in the product stage. The rotator costs ``8P``
+complex products per beat, or ``24P`` real multipliers. The update uses 64 real multipliers of
 16 bits or less in the plain four-product form.
 
 7 Assertions

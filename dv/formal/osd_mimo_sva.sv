@@ -37,7 +37,7 @@ bind osd_mimo osd_mimo_sva u_osd_mimo_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .clear       (ctl.clear),
-    .beat_valid  (tr_beat.valid),
+    .beat_valid  (rot_beat.valid),
     .win_valid   (win.valid),
     .win_bank    (win.tag.bank),
     .active      (bank_rsp.active),

@@ -18,7 +18,9 @@ module fv_osd_mimo_bank
 
   `include "osd_types.svh"
 
+  osd_ctx_cfg_t  ctx_cfg;
   osd_ctx_ctl_t  ctl;
+  osd_dd_ref_t   dd_ref;
   osd_tr_beat_t  tr_beat;
   osd_eq_beat_t  eq_beat;
   osd_win_t      win;
@@ -26,6 +28,8 @@ module fv_osd_mimo_bank
   osd_bank_rsp_t bank_rsp;
 
   always_comb begin
+    ctx_cfg              = '0;
+    dd_ref               = '0;
     ctl                  = '0;
     ctl.clear            = clear;
     tr_beat              = '0;
@@ -41,14 +45,17 @@ module fv_osd_mimo_bank
       .tr_beat_t (osd_tr_beat_t),
       .eq_beat_t (osd_eq_beat_t),
       .win_t     (osd_win_t),
+      .dd_ref_t  (osd_dd_ref_t),
       .bank_req_t(osd_bank_req_t),
       .bank_rsp_t(osd_bank_rsp_t)
   ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
+      .ctx_cfg (ctx_cfg),
       .ctl     (ctl),
       .tr_beat (tr_beat),
       .eq_beat (eq_beat),
+      .dd_ref  (dd_ref),
       .win     (win),
       .bank_req(bank_req),
       .bank_rsp(bank_rsp)
@@ -90,7 +97,7 @@ module fv_osd_mimo_bank
     prev_clear   <= clear;
     prev_active  <= bank_rsp.active;
     prev_pending <= bank_rsp.swap_pending;
-    prev_beat    <= beat_valid & ~clear;
+    prev_beat    <= u_dut.beat_in;
     prev_swap    <= swap;
     if (!rst_n || clear || init_q) begin
       loaded <= 1'b0;
