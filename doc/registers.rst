@@ -263,6 +263,12 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - 4:0, 20:16, 28:24
      - ``step_cma_16qam``, ``step_dd_16qam``, ``trk_step_16qam``
      - 0x09070005
+   * - 0x38
+     - ``ROT``
+     - SH
+     - 4:0, 12:8
+     - ``rot_step``, ``rot_leak``
+     - 0x00000C00
    * - 0x40
      - ``STATE``
      - RO
@@ -338,7 +344,11 @@ symbols match. The timing detector of ``osd_tr`` takes
 ``8 * ted_window`` symbols per window (0 acts as 1) and drops a window whose
 determinant is below ``2^-ted_det_shift`` of the squared window energy.
 ``ted_window`` should be at least ``3 * p``, because a window that closes
-while the previous determinant is still being formed is discarded.
+while the previous determinant is still being formed is discarded. The
+input rotator of ``osd_mimo`` adapts with the step ``2^-rot_step`` and
+leaks toward identity by ``2^-rot_leak`` per update. A ``rot_step`` of 0
+holds the rotator at identity, which is the reset, and a ``rot_leak`` of 0
+turns the leak off (``osd_mimo`` unit document, section 4).
 
 10.2.4 Shadow copy
 ^^^^^^^^^^^^^^^^^^

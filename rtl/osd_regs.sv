@@ -46,7 +46,7 @@ module osd_regs
   // ---------------------------------------------------------------------------
   localparam int unsigned NSC = CFG.nsc;
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned SH_N = 14;
+  localparam int unsigned SH_N = 15;
   localparam int unsigned GLB_N = 14;
   localparam int unsigned INT_N = 6;
 
@@ -86,6 +86,10 @@ module osd_regs
   localparam logic [5:0] TED_WINDOW_RESET = 6'd32;
   localparam logic [4:0] TED_DET_SHIFT_RESET = 5'd12;
 
+  // Input rotator, off at a step of 0
+  localparam logic [4:0] ROT_STEP_RESET = 5'd0;
+  localparam logic [4:0] ROT_LEAK_RESET = 5'd12;
+
   // Global controls
   localparam logic [4:0] CAP_RESET = 5'd8;
   localparam logic [7:0] BACKOFF_BASE_RESET = 8'd4;
@@ -114,6 +118,7 @@ module osd_regs
   localparam int unsigned CTX_SYNC_THRESH = 11;
   localparam int unsigned CTX_TED = 12;
   localparam int unsigned CTX_STEPS_16QAM = 13;
+  localparam int unsigned CTX_ROT = 14;
   localparam int unsigned CTX_STATE = 16;
   localparam int unsigned CTX_NCO_WORD = 17;
   localparam int unsigned CTX_FOE_WORD = 18;
@@ -141,6 +146,7 @@ module osd_regs
   localparam int unsigned GLB_IRQ_STATUS = 16;
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_MASK = '{
+      CTX_ROT: 32'h0000_1F1F,
       CTX_TED: 32'h0000_1F3F,
       CTX_STEPS_16QAM: 32'h1F1F_001F,
       CTX_SYNC_THRESH: 32'h0000_007F,
@@ -159,6 +165,7 @@ module osd_regs
   };
 
   localparam logic [SH_N-1:0][DATA_W-1:0] SH_RESET = '{
+      CTX_ROT: {19'h0, ROT_LEAK_RESET, 3'h0, ROT_STEP_RESET},
       CTX_TED: {19'h0, TED_DET_SHIFT_RESET, 2'h0, TED_WINDOW_RESET},
       CTX_STEPS_16QAM: {
         3'h0, TRK_STEP_16QAM_RESET, 3'h0, STEP_DD_16QAM_RESET, 11'h0, STEP_CMA_16QAM_RESET
@@ -314,7 +321,7 @@ module osd_regs
           CTX_APPLY: rd_data = {31'h0, apply_q[c]};
           CTX_CTRL, CTX_STEPS, CTX_TR_GAINS, CTX_LOOP_GAINS, CTX_CPR, CTX_LLR, CTX_SNR_THRESH,
           CTX_CMA_THRESH, CTX_CMA_UPDATES, CTX_SYNC_UPDATES, CTX_SYNC_THRESH, CTX_TED,
-          CTX_STEPS_16QAM: begin
+          CTX_STEPS_16QAM, CTX_ROT: begin
             rd_data = ctx_shadow[c][word[3:0]];
             refused = apply_q[c];
           end
@@ -479,6 +486,8 @@ module osd_regs
       ctx_cfg[c].sync_thresh   = ctx_active[c][CTX_SYNC_THRESH][6:0];
       ctx_cfg[c].ted_window    = ctx_active[c][CTX_TED][5:0];
       ctx_cfg[c].ted_det_shift = ctx_active[c][CTX_TED][12:8];
+      ctx_cfg[c].rot_step      = ctx_active[c][CTX_ROT][4:0];
+      ctx_cfg[c].rot_leak      = ctx_active[c][CTX_ROT][12:8];
 
       // Steps of 16QAM contexts
       begin

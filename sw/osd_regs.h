@@ -51,6 +51,7 @@
 #define OSD_CTX_SYNC_THRESH_OFFSET        0x2Cu
 #define OSD_CTX_TED_OFFSET                0x30u
 #define OSD_CTX_STEPS_16QAM_OFFSET        0x34u
+#define OSD_CTX_ROT_OFFSET                0x38u
 #define OSD_CTX_STATE_OFFSET              0x40u
 #define OSD_CTX_NCO_WORD_OFFSET           0x44u
 #define OSD_CTX_FOE_WORD_OFFSET           0x48u
@@ -186,6 +187,11 @@
 #define OSD_CTX_STEPS_16QAM_TRK_STEP_SHIFT 24u
 #define OSD_CTX_STEPS_16QAM_TRK_STEP_MASK  0x1F000000u
 
+#define OSD_CTX_ROT_STEP_SHIFT            0u
+#define OSD_CTX_ROT_STEP_MASK             0x0000001Fu
+#define OSD_CTX_ROT_LEAK_SHIFT            8u
+#define OSD_CTX_ROT_LEAK_MASK             0x00001F00u
+
 #define OSD_CTX_STATE_STATE_SHIFT         0u
 #define OSD_CTX_STATE_STATE_MASK          0x00000007u
 #define OSD_CTX_STATE_FRAMED_SHIFT        4u
@@ -258,6 +264,7 @@
 #define OSD_CTX_SYNC_THRESH_RESET         0x00000030u
 #define OSD_CTX_TED_RESET                 0x00000C20u
 #define OSD_CTX_STEPS_16QAM_RESET         0x09070005u
+#define OSD_CTX_ROT_RESET                 0x00000C00u
 #define OSD_CTX_INT_STATUS_RESET          0x00000000u
 #define OSD_CTX_INT_ENABLE_RESET          0x00000000u
 

@@ -62,6 +62,7 @@ int Regs::ctx_reg(uint32_t offset) const {
     case 0x2c: return R_SYNC_THRESH;
     case 0x30: return R_TED;
     case 0x34: return R_STEPS_16QAM;
+    case 0x38: return R_ROT;
     default: return -1;
   }
 }
@@ -81,6 +82,7 @@ uint32_t Regs::ctx_mask(int reg) const {
     case R_SYNC_THRESH: return 0x0000007f;
     case R_TED: return 0x00001f3f;
     case R_STEPS_16QAM: return 0x1f1f001f;
+    case R_ROT: return 0x00001f1f;
     default: return 0;
   }
 }
@@ -100,6 +102,7 @@ Regs::Set Regs::ctx_reset() const {
   s[R_SYNC_THRESH] = SYNC_THRESH_RESET;
   s[R_TED] = 0x00000c20;
   s[R_STEPS_16QAM] = STEPS_16QAM_RESET;
+  s[R_ROT] = ROT_RESET;
   return s;
 }
 
@@ -135,6 +138,8 @@ ActiveCfg Regs::decode(const Set& s) const {
   a.step_cma_16qam = s[R_STEPS_16QAM] & 0x1f;
   a.step_dd_16qam = (s[R_STEPS_16QAM] >> 16) & 0x1f;
   a.trk_step_16qam = (s[R_STEPS_16QAM] >> 24) & 0x1f;
+  a.rot_step = s[R_ROT] & 0x1f;
+  a.rot_leak = (s[R_ROT] >> 8) & 0x1f;
   return a;
 }
 

@@ -17,6 +17,7 @@ namespace osd_model {
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
 constexpr uint32_t STEPS_16QAM_RESET = 0x09070005;
+constexpr uint32_t ROT_RESET = 0x00000c00;
 
 // rounds that span the 131,072 symbols of 64 rounds of the default build
 constexpr uint32_t acq_window_reset(int p, int slot_cycles) {
@@ -57,6 +58,8 @@ struct ActiveCfg {
   uint32_t sync_thresh = 0;
   uint32_t ted_window = 0;
   uint32_t ted_det_shift = 0;
+  uint32_t rot_step = 0;
+  uint32_t rot_leak = 0;
 };
 
 struct RegsOut {
@@ -114,6 +117,7 @@ class Regs {
     R_SYNC_THRESH,
     R_TED,
     R_STEPS_16QAM,
+    R_ROT,
     R_COUNT
   };
   using Set = std::array<uint32_t, R_COUNT>;

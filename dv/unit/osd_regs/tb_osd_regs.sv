@@ -419,10 +419,10 @@ module tb_osd_regs;
 
   task automatic check_outputs();
     osd_ctx_cfg_t expected;
-    bit [31:0]    w [14];
+    bit [31:0]    w [15];
     repeat (2) @(negedge clk);
     for (int c = 0; c < NCTX; c++) begin
-      for (int n = 0; n < 14; n++) begin
+      for (int n = 0; n < 15; n++) begin
         w[n] = model.active.exists(model.ctx_base(c) + 4 * n) ?
             model.active[model.ctx_base(c)+4*n] : 0;
       end
@@ -457,6 +457,8 @@ module tb_osd_regs;
       expected.step_cma_16qam  = w[13][4:0];
       expected.step_dd_16qam   = w[13][20:16];
       expected.trk_step_16qam  = w[13][28:24];
+      expected.rot_step        = w[14][4:0];
+      expected.rot_leak        = w[14][12:8];
       if (ctx_cfg[c] !== expected)
         fail($sformatf("ctx_cfg[%0d] %p expected %p", c, ctx_cfg[c], expected));
       if (cfg_epoch[c] !== model.epoch[c]) fail($sformatf("cfg_epoch[%0d]", c));
