@@ -291,12 +291,14 @@ frame lock. At frame lock it is preset (section 11.3).
 
 For every beat, ``osd_mimo`` exports the windows of two symbol positions,
 ``j0 = beat_idx % (P/2)`` and ``j1 = j0 + P/2``. The window of position
-``j`` holds, per polarization, the ``NTAPS`` samples ending at the beat's
-sample ``2j``, so tap ``k`` multiplies sample ``2j - k`` and samples before
-the beat come from earlier beats. ``osd_cpr`` exports, for the same beat and
-positions, the decision of each polarization rotated back by the phase
-estimate, in the equalized-symbol format, before the X/Y swap and the
-quadrant offset. Both exports carry the beat tag.
+``j`` holds, per polarization, the ``NTAPS`` samples after the input
+rotator ending at the beat's sample ``2j``, so tap ``k`` multiplies sample
+``2j - k`` and samples before the beat come from earlier beats. ``osd_cpr``
+exports, for the same beat and positions, the decision of each
+polarization rotated back by the phase estimate, in the equalized-symbol
+format, before the X/Y swap and the quadrant offset. Both exports carry the
+beat tag. The references also return to ``osd_mimo`` of the same lane,
+which adapts its input rotator from them.
 
 7 LLR stream
 ============
@@ -616,8 +618,8 @@ other contexts.
      - Cycles
    * - input beat to ``osd_tr`` output, samples already buffered
      - ``TR_LAT`` = 12
-   * - ``osd_mimo`` input to output
-     - ``MIMO_LAT`` = 8
+   * - ``osd_mimo`` input to output, input rotator and butterfly
+     - ``ROT_LAT + MIMO_LAT`` = 2 + 8
    * - ``osd_cpr`` beat ``b + L`` input to beat ``b`` output
      - ``CPR_LAT`` = 24, with ``L = ceil(15 / P)`` lookahead beats
    * - ``osd_demap`` input to LLR beat
@@ -641,7 +643,7 @@ other contexts.
    * - context clear and that context's entries in the engine buffer, the
        engine pipeline or the command register
      - all are dropped, no tap write lands
-   * - engine bank load and a beat entering ``osd_mimo`` that reads the
+   * - engine bank load and a beat entering the butterfly of ``osd_mimo`` that reads the
        inactive bank
      - cannot meet, the load is skipped (``load_ok`` low)
    * - swap request and a pending swap
