@@ -522,18 +522,66 @@ runs three configurations side by side: the default build (P = 8, 11 taps),
 P = 2 with 7 taps, and P = 4 with 21 taps. Each one drives 20,000 cycles of
 random samples, tags and valid gaps, with random tap loads and swap requests
 that include requests while ``load_ok`` is low or a swap is pending, clears
-and resets in mid-traffic. A reference model written from sections 3 to 5
-predicts ``eq_beat``, ``win`` and ``bank_rsp`` in every cycle, and the
+and resets in mid-traffic. References are sent for the beats on
+``eq_beat`` after a random lag, some with a wrong tag, some dropped and
+some after their entry has been overwritten. The lock state, the entries
+to CMA, ``rot_step`` (0 to 31) and ``rot_leak`` (0 to 31) are drawn at
+random. A reference model written from sections 3 to 5 predicts
+``eq_beat``, ``win``, ``bank_rsp`` and ``R`` in every cycle, and the
 testbench compares them bit for bit. The traffic changes character every
-1,000 cycles (gap rate, request rates, sample and tap ranges), so both
-saturated and unsaturated outputs are checked.
+1,000 cycles (gap rate, request rates, sample, tap and reference ranges),
+so both saturated and unsaturated outputs, rotated samples and
+accumulators are checked. The results are listed below.
+
+.. list-table:: Unit test results
+   :header-rows: 1
+
+   * - Configuration
+     - Beats checked
+     - Swaps taken
+     - Loads refused
+     - Clears
+     - Resets
+     - References paired
+     - Updates made
+     - Mismatches
+   * - P = 8, 11 taps
+     - 15,505
+     - 1,274
+     - 352
+     - 36
+     - 7
+     - 7,967 of 10,084
+     - 4,554
+     - 0
+   * - P = 2, 7 taps
+     - 16,684
+     - 1,225
+     - 255
+     - 31
+     - 10
+     - 7,946 of 9,359
+     - 1,689
+     - 0
+   * - P = 4, 21 taps
+     - 15,369
+     - 1,173
+     - 271
+     - 33
+     - 8
+     - 6,905 of 11,023
+     - 4,968
+     - 0
+
+The assertions of section 7 were enabled in these runs.
 
 The bank rules are also proved by k-induction (depth 12) with SymbiYosys at
 P = 2 and 7 taps (task ``osd_mimo_bank.bank`` of ``make formal``, harness
-in ``dv/unit/osd_mimo/formal``). The harness
-leaves reset, clear, beats, loads and swaps free after a reset in the first
-cycle and proves the following: no load is accepted while a beat of the
+in ``dv/unit/osd_mimo/formal``). The harness leaves reset, clear, beats,
+loads and swaps free after a reset in the first cycle, holds the rotator
+off, and proves the following: no load is accepted while a beat of the
 target bank is in the tap-reading stage, ``load_ok`` is low while a swap is
-pending, every beat uses the bank that was active when it entered, a bank
-change follows a swap request and an accepted load with no swap pending,
-and a pending swap ends only with an entering beat.
+pending, every beat uses the bank that was active when it entered the
+butterfly, a bank change follows a swap request and an accepted load with
+no swap pending, and a pending swap ends only with an entering beat. The
+proof passes.
