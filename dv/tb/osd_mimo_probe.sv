@@ -11,9 +11,11 @@ module osd_mimo_probe
 ) (
     clk,
     rst_n,
+    ctx_cfg,
     ctl,
     tr_beat,
     eq_beat,
+    dd_ref,
     win,
     bank_req,
     bank_rsp
@@ -23,9 +25,11 @@ module osd_mimo_probe
 
   input logic clk;
   input logic rst_n;
+  input osd_ctx_cfg_t ctx_cfg;
   input osd_ctx_ctl_t ctl;
   input osd_tr_beat_t tr_beat;
   input osd_eq_beat_t eq_beat;
+  input osd_dd_ref_t dd_ref;
   input osd_win_t win;
   input osd_bank_req_t bank_req;
   input osd_bank_rsp_t bank_rsp;
@@ -47,6 +51,12 @@ module osd_mimo_probe
     input int load,
     input int swap,
     input bit [2015:0] taps,
+    input int rot_cfg,
+    input int state,
+    input int cma_entry,
+    input int ref_valid,
+    input int ref_tag,
+    input bit [95:0] refs,
     input int eq_valid,
     input int eq_tag,
     input bit [191:0] eq_xs,
@@ -101,6 +111,14 @@ module osd_mimo_probe
               int'(bank_req.load),
               int'(bank_req.swap),
               2016'(bank_req.taps),
+              int'(ctx_cfg.rot_step) | (int'(ctx_cfg.rot_leak) << 8),
+              int'(ctl.state),
+              int'(ctl.cma_entry),
+              int'(dd_ref.valid),
+              pack_tag(
+                  dd_ref.tag
+              ),
+              96'(dd_ref.ref_rot),
               int'(eq_beat.valid),
               pack_tag(
                   eq_beat.tag
@@ -139,9 +157,11 @@ bind osd_mimo osd_mimo_probe #(
 ) u_mimo_probe (
     .clk     (clk),
     .rst_n   (rst_n),
+    .ctx_cfg (ctx_cfg),
     .ctl     (ctl),
     .tr_beat (tr_beat),
     .eq_beat (eq_beat),
+    .dd_ref  (dd_ref),
     .win     (win),
     .bank_req(bank_req),
     .bank_rsp(bank_rsp)

@@ -312,7 +312,8 @@ void osd_mimo_reset(int lane) {
 }
 
 int osd_mimo_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBitVecVal* ys, int clear, int load,
-                  int swap, const svBitVecVal* taps, int eq_valid, int eq_tag, const svBitVecVal* eq_xs,
+                  int swap, const svBitVecVal* taps, int rot_cfg, int state, int cma_entry, int ref_valid,
+                  int ref_tag, const svBitVecVal* refs, int eq_valid, int eq_tag, const svBitVecVal* eq_xs,
                   const svBitVecVal* eq_ys, int win_valid, int win_tag, const svBitVecVal* win, int active,
                   int swap_pending, int load_ok) {
   MimoLane& ml = mimo_lanes[lane];
@@ -330,6 +331,14 @@ int osd_mimo_step(int lane, int valid, int tag, const svBitVecVal* xs, const svB
   in.swap = swap != 0;
   for (int f = 0; f < 4; f++)
     for (int k = 0; k < ntaps; k++) in.taps[f][k] = field(taps, f * ntaps + k, 12);
+  in.cfg.rot_step = static_cast<uint32_t>(rot_cfg & 0x1f);
+  in.cfg.rot_leak = static_cast<uint32_t>((rot_cfg >> 8) & 0x1f);
+  in.state = static_cast<uint32_t>(state);
+  in.cma_entry = cma_entry != 0;
+  in.ref_valid = ref_valid != 0;
+  in.ref_tag = unpack_tag(ref_tag);
+  for (int pick = 0; pick < 2; pick++)
+    for (int pol = 0; pol < 2; pol++) in.ref[pick][pol] = field(refs, pick * 2 + pol, 12);
 
   osd_model::MimoOut out = ml.model->step(in);
   std::ostringstream err;

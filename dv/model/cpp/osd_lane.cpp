@@ -84,7 +84,15 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   MimoIn m;
   m.valid = tr_out_.valid;
   m.beat = tr_out_.beat;
+  m.cfg.rot_step = a.rot_step;
+  m.cfg.rot_leak = a.rot_leak;
+  m.state = static_cast<uint32_t>(in.ctl.state);
   m.clear = in.ctl.clear;
+  m.cma_entry = in.ctl.cma_entry;
+  m.ref_valid = cpr_out_.valid;
+  m.ref_tag = cpr_out_.ref.tag;
+  for (int i = 0; i < 2; i++)
+    for (int o = 0; o < 2; o++) m.ref[i][o] = cpr_out_.ref.ref[i][o];
   m.load = u.load;
   m.swap = u.swap;
   for (int f = 0; f < 4; f++)

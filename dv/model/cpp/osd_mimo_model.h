@@ -20,13 +20,24 @@ struct TrBeat {
   std::array<Cplx, 2 * MAX_P> y{};
 };
 
+struct MimoCfg {
+  uint32_t rot_step = 0;
+  uint32_t rot_leak = 0;
+};
+
 struct MimoIn {
   bool valid = false;
   TrBeat beat;
+  MimoCfg cfg;
+  uint32_t state = 0;
   bool clear = false;
+  bool cma_entry = false;
   bool load = false;
   bool swap = false;
   Cplx taps[4][MAX_NTAPS];
+  bool ref_valid = false;  // dd_ref of osd_cpr
+  Tag ref_tag;
+  Cplx ref[2][2];          // [pick][pol]
 };
 
 struct MimoWin {
@@ -42,6 +53,7 @@ struct MimoOut {
   bool active = false;
   bool swap_pending = false;
   bool load_ok = false;
+  Cplx rot[2][2];  // R[q][p] in the cycle, 12 fraction bits
 };
 
 class Mimo {
@@ -60,7 +72,37 @@ class Mimo {
     std::array<std::array<Cplx, 2 * MAX_P + MAX_NTAPS>, 2> ext{};  // extended samples per polarization
     bool computed = false;
     EqBeat eq;
+    Cplx raw[2][2];  // input samples at the centre taps of the picks, [pick][pol]
   };
+
+  // beat in the rotator stages
+  struct RotBeat {
+    uint64_t cycle = 0;  // accepted
+    Tag tag;
+    std::array<std::array<Cplx, 2 * MAX_P>, 2> s{};  // rotated samples per polarization
+    Cplx raw[2][2];
+  };
+
+  // pairing buffer entry
+  struct Pair {
+    bool valid = false;
+    Tag tag;
+    Cplx y[2][2];  // [pick][output pol]
+    Cplx u[2][2];  // [pick][input pol]
+  };
+
+  // rotator update in flight
+  struct Update {
+    uint64_t cycle = 0;  // reference valid
+    Cplx err[2][2];
+    Cplx u[2][2];
+    Cplx grad[2][2];
+    uint32_t step = 0;
+  };
+
+  void rot_reset();
+  void rot_identity();
+  void rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c);
 
   int p_;
   int ntaps_;
@@ -74,6 +116,22 @@ class Mimo {
   std::array<std::array<Cplx, MAX_NTAPS>, 2> history_{};
   std::deque<Entry> pipe_;
   MimoOut held_;
+
+  // input rotator
+  int centre_;
+  int depth_;
+  Cplx rot_[2][2];
+  Cplx rot_next_[2][2];
+  Cplx acc_[2][2];
+  MimoCfg copy_;
+  MimoCfg copy_next_;
+  bool copy_taken_ = false;
+  bool last_epoch_ = false;
+  std::array<std::array<Cplx, MAX_NTAPS>, 2> raw_history_{};
+  std::deque<RotBeat> rot_pipe_;
+  Cplx eq_raw_[2][2];
+  std::array<Pair, 64> pairs_{};
+  std::deque<Update> updates_;
 };
 
 }  // namespace osd_model

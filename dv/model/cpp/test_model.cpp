@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "osd_demap_model.h"
+#include "osd_mimo_model.h"
 
 using namespace osd_model;
 
@@ -155,6 +156,66 @@ int main() {
     int64_t es = 7874 * 2 * 18;
     int64_t ee = 7874 * 52;
     EXPECT_EQ(r.snr, Demap::snr_db(static_cast<uint64_t>(ee), static_cast<uint64_t>(es)));
+  }
+
+  // -------------------------------------------------------------------------
+  // Input rotator of osd_mimo, sections 3.1 and 4 of its document
+  // -------------------------------------------------------------------------
+  {
+    // P = 8, 11 taps, centre tap C = 4 of 256 on hxx and hyy
+    Mimo mimo(8, 11);
+    const int centre = 4;
+    Cplx rot_seen[40];
+    Cplx eq_x[40][8];
+    bool eq_valid[40] = {};
+    for (int c = 0; c < 40; c++) {
+      MimoIn in;
+      in.state = 3;
+      in.cfg.rot_step = 1;
+      in.cfg.rot_leak = 0;
+      in.load = c == 0;
+      in.swap = c == 1;
+      in.taps[0][centre] = Cplx(256, 0);
+      in.taps[3][centre] = Cplx(256, 0);
+      // beats 0 to 2 in cycles 2 to 4, beat 3 in cycle 24 after the update
+      int beat = c >= 2 && c <= 4 ? c - 2 : (c == 24 ? 3 : -1);
+      if (beat >= 0) {
+        in.valid = true;
+        in.beat.tag.beat_idx = beat;
+        in.beat.tag.sof = beat == 0;
+        for (int i = 0; i < 16; i++) in.beat.x[i] = Cplx(400, 0);
+      }
+      // references of beat 1 (eq_beat in cycle 13): X of both picks plus 200
+      if (c == 14) {
+        in.ref_valid = true;
+        in.ref_tag.beat_idx = 1;
+        in.ref[0][0] = Cplx(600, 0);
+        in.ref[1][0] = Cplx(600, 0);
+      }
+      in.cma_entry = c == 30;
+      MimoOut out = mimo.step(in);
+      rot_seen[c] = out.rot[0][0];
+      eq_valid[c] = out.eq_valid;
+      for (int j = 0; j < 8; j++) eq_x[c][j] = out.eq.x[j];
+    }
+    // identity and ROT_LAT + MIMO_LAT = 10 cycles
+    EXPECT_EQ(eq_valid[12], true);
+    EXPECT_EQ(eq_x[12][0].re, 0);
+    EXPECT_EQ(eq_x[12][2].re, 400);
+    EXPECT_EQ(eq_x[13][0].re, 400);
+    // eps = (256 * 200 + 128) >>> 8 = 200, G = 2 * 200 * 400 = 160000,
+    // Acc = 2^20 + (160000 >>> 1) = 1128576, R = (Acc + 128) >>> 8 = 4409
+    // at the end of cycle d + 9 = 23
+    EXPECT_EQ(rot_seen[23].re, 4096);
+    EXPECT_EQ(rot_seen[24].re, 4409);
+    EXPECT_EQ(rot_seen[24].im, 0);
+    // beat 3 rotated: (4409 * 400 + 2048) >>> 12 = 431, history of beat 2 at 400
+    EXPECT_EQ(eq_valid[34], true);
+    EXPECT_EQ(eq_x[34][1].re, 400);
+    EXPECT_EQ(eq_x[34][2].re, 431);
+    // entry to CMA returns R to identity at the end of its cycle
+    EXPECT_EQ(rot_seen[30].re, 4409);
+    EXPECT_EQ(rot_seen[31].re, 4096);
   }
 
   if (failures != 0) {
