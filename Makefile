@@ -28,7 +28,7 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam study-rot \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -98,6 +98,14 @@ STUDY_ARGS   ?=
 
 study-16qam:
 	cd dv/model && $(PYTHON) osd_qam_study.py --jobs 3 $(STUDY_ARGS)
+
+# Rotation of 50 krad/s before and after a DGD of T/2 and the static cases,
+# with the rotator off and at the float receiver's setting
+ROT_STUDY_ARGS ?= --hold --rot off,7/8
+
+study-rot:
+	mkdir -p $(BUILD)/study
+	set -o pipefail; cd dv/model && $(PYTHON) osd_trk_study.py --jobs 2 $(ROT_STUDY_ARGS) | tee $(abspath $(BUILD))/study/rot.log
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

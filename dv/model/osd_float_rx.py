@@ -92,8 +92,9 @@ class RxCfg:
     cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
     trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
-    rot_step: float = 0.0             # input rotator step, 0 for off
-    rot_leak: float = 0.0             # rotator leak toward identity per update
+    rot_step: float = 2.0 ** -7       # input rotator step, 0 for off
+    rot_leak: float = 2.0 ** -8       # rotator leak toward identity per update
+    rot_after_trk: bool = False       # rotator error after the tracker, not before
     cpr_window: int = 32
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
@@ -458,8 +459,14 @@ class Lane:
         if not self.cfg.rot_step or kept is None or state not in (SYNC, TRACK):
             return
         y, u = kept
+        if self.cfg.rot_after_trk:
+            # tracker outputs of the picks, back through the tracker's centre tap
+            picks = np.array(out["picks"])
+            err = np.conj(self.jones[1]).T @ (out["ref"] - self.sym_u[self.cpr_next - 1][:, picks])
+        else:
+            err = out["ref"] - y
         taps = self.bank[:, self.centre].reshape(2, 2)
-        eps = np.conj(taps).T @ (out["ref"] - y) * 128.0
+        eps = np.conj(taps).T @ err * 128.0
         grad = eps @ np.conj(u).T / 2.0 ** ROT_FRAC
         leak = self.cfg.rot_leak * (self.rot_acc - np.eye(2))
         self.rot_acc = self.rot_acc + self.cfg.rot_step * grad - leak

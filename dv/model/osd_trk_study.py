@@ -5,14 +5,17 @@
 """Output SNR of the floating-point receiver under a polarization rotation of
 50 krad/s before and after a DGD of T/2, and on static channels at DGD 0,
 T/4 and T/2, for each tracker and input rotator setting. Not part of make
-test-py; a run takes about a minute of one core.
+test-py; a run takes about 20 seconds of one core (make study-rot).
 
     python3 dv/model/osd_trk_study.py [--taps 3] [--mods qpsk,16qam]
-        [--snr 14,20] [--rot off,7/12] [--sfs 6] [--hold] [--jobs 2]
+        [--snr 14,20] [--rot off,7/8,5/16u] [--sfs 6] [--hold] [--jobs 2]
 
 A rotator setting is off or STEP/LEAK, the exponents k of the register
-values 2^-k. Every penalty is taken against the static channel of the same
-DGD, modulation and SNR with the rotator off. With --hold the timing loop
+values 2^-k, with a leak of 0 for none. A setting that ends in u takes the
+rotator's error after the tracker (the tracker outputs of the two symbols,
+back through its centre tap) in place of the equalizer outputs. Every
+penalty is taken against the static channel of the same DGD, modulation
+and SNR with the rotator off. With --hold the timing loop
 and the centroid terms are off. The channels have no timing offset, so this
 isolates the polarization loops from the timing drift at a DGD of T/2.
 """
@@ -50,8 +53,8 @@ def rot_setting(text):
     """Register exponents of a rotator setting, None for off."""
     if text == "off":
         return None
-    step, leak = (int(v) for v in text.split("/"))
-    return step, leak
+    step, leak = text.split("/")
+    return int(step), int(leak.rstrip("u")), leak.endswith("u")
 
 
 def one(job):
@@ -66,7 +69,9 @@ def one(job):
         gains.update(tr_kp=0.0, tr_ki=0.0, tr_kp_acq=0.0, tr_ki_acq=0.0, cent_kp=0.0,
                      cent_ki=0.0)
     if rot is not None:
-        gains.update(rot_step=2.0 ** -rot[0], rot_leak=2.0 ** -rot[1])
+        # a leak exponent of 0 turns the leak off, as in the register
+        gains.update(rot_step=2.0 ** -rot[0], rot_leak=2.0 ** -rot[1] if rot[1] else 0.0,
+                     rot_after_trk=rot[2])
     else:
         gains.update(rot_step=0.0, rot_leak=0.0)
     start = time.time()
@@ -86,7 +91,7 @@ def one(job):
 
 
 def label(rot):
-    return "off" if rot is None else f"{rot[0]}/{rot[1]}"
+    return "off" if rot is None else f"{rot[0]}/{rot[1]}" + ("u" if rot[2] else "")
 
 
 def main():
