@@ -215,6 +215,7 @@ package osd_tb_pkg;
     static bit [11:0] SYNC_THRESH  = 12'h2c;
     static bit [11:0] TED          = 12'h30;
     static bit [11:0] STEPS_16QAM  = 12'h34;
+    static bit [11:0] ROT          = 12'h38;
     static bit [11:0] STATE        = 12'h40;
     static bit [11:0] NCO_WORD     = 12'h44;
     static bit [11:0] FOE_WORD     = 12'h48;
@@ -1220,9 +1221,12 @@ package osd_tb_pkg;
 
     // every context on, starting from OFF, each applied within a few cycles
     task enable_all();
+      bit [31:0] rot;
+      bit        rot_given = $value$plusargs("ctx_rot=%h", rot);
       for (int c = 0; c < cfg.nsc; c++) begin
         osd_lock_e state;
         bit        framed;
+        if (rot_given) apb.write(osd_regmap::ctx(c, osd_regmap::ROT), rot);
         control(c, 1'b1, mod16_of(c), 1'b0, 1'b1);
         wait_apply(c, 16);
         read_state(c, state, framed);

@@ -88,6 +88,21 @@ CASES = {
              freq_hz=-100e6, dgd_symbols=0.5, psp_theta=1.0,
              rot_rate=-50e3, rot_place="after", start_symbol=3900),
     ]),
+    # four 16QAM subcarriers of the default build, the rotation after the DGD
+    "rot50k_after_16qam": dict(superframes=10, subcarriers=[
+        dict(seed=1751, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
+             rot_rate=50e3, rot_place="after", start_symbol=1700),
+        dict(seed=1752, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-150e6, dgd_symbols=0.5, psp_theta=1.0,
+             rot_rate=-50e3, rot_angle=0.8, rot_place="after", start_symbol=4100),
+        dict(seed=1753, mods=("16qam",), snr_db=20.0, linewidth_hz=200e3,
+             freq_hz=60e6, dgd_symbols=0.5, psp_theta=Q4,
+             rot_rate=50e3, rot_angle=2.0, rot_place="after", start_symbol=6900),
+        dict(seed=1754, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-40e6, dgd_symbols=0.5, psp_theta=0.6,
+             rot_rate=-50e3, rot_angle=1.4, rot_place="after", start_symbol=300),
+    ]),
     "rot50k_before_dgd": dict(superframes=6, subcarriers=[
         dict(seed=1801, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
