@@ -46,20 +46,18 @@ module osd_mimo_rot_upd
   localparam int unsigned STEP_W = 5;
 
   localparam int unsigned ERR_W = SYM_W + 1;
-  localparam int unsigned BPROD_W = TAP_W + ERR_W;
-  localparam int unsigned BSUM_W = BPROD_W + 2;
-  localparam int unsigned GPROD_W = EPS_W + SMP_W;
-  localparam int unsigned GSUM_W = GPROD_W + 2;
+  localparam int unsigned PROD_W = EPS_W + SMP_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned DELTA_W = RACC_W + 2;
   localparam int unsigned NEXT_W = DELTA_W + 2;
 
   localparam logic [BEAT_IDX_W-1:0] PICK_MASK = BEAT_IDX_W'(HALF_P - 1);
 
-  localparam logic signed [BSUM_W-1:0] EPS_HALF = BSUM_W'(1) <<< (TAP_FRAC - 1);
-  localparam logic signed [BSUM_W-1:0] EPS_MAX = BSUM_W'((1 << (EPS_W - 1)) - 1);
-  localparam logic signed [BSUM_W-1:0] EPS_MIN = -BSUM_W'(1 << (EPS_W - 1));
-  localparam logic signed [GSUM_W-1:0] DELTA_MAX = GSUM_W'((1 << (DELTA_W - 1)) - 1);
-  localparam logic signed [GSUM_W-1:0] DELTA_MIN = -GSUM_W'(1 << (DELTA_W - 1));
+  localparam logic signed [SUM_W-1:0] EPS_HALF = SUM_W'(1) <<< (TAP_FRAC - 1);
+  localparam logic signed [SUM_W-1:0] EPS_MAX = SUM_W'((1 << (EPS_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] EPS_MIN = -SUM_W'(1 << (EPS_W - 1));
+  localparam logic signed [SUM_W-1:0] DELTA_MAX = SUM_W'((1 << (DELTA_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] DELTA_MIN = -SUM_W'(1 << (DELTA_W - 1));
   localparam logic signed [NEXT_W-1:0] RACC_MAX = NEXT_W'((1 << (RACC_W - 1)) - 1);
   localparam logic signed [NEXT_W-1:0] RACC_MIN = -NEXT_W'(1 << (RACC_W - 1));
   localparam int unsigned ROUND_SHIFT = RACC_FRAC - ROT_FRAC;
@@ -297,21 +295,40 @@ module osd_mimo_rot_upd
   end
 
   // ---------------------------------------------------------------------------
+  // Sums of two products a * conj(b)
+  // ---------------------------------------------------------------------------
+  // The terms of each product are a.re b.re, a.im b.im, a.im b.re and
+  // a.re b.im, and the result is indexed [re, im].
+  function automatic logic signed [1:0][SUM_W-1:0] conj_sum(
+      input logic signed [1:0][3:0][PROD_W-1:0] terms);
+    logic signed [1:0][      3:0][SUM_W-1:0] wide;
+    logic signed [1:0][SUM_W-1:0]            total;
+    for (int n = 0; n < 2; n++) begin
+      for (int t = 0; t < 4; t++) begin
+        wide[n][t] = SUM_W'($signed(terms[n][t]));
+      end
+    end
+    total[0] = (wide[0][0] + wide[0][1]) + (wide[1][0] + wide[1][1]);
+    total[1] = (wide[0][2] - wide[0][3]) + (wide[1][2] - wide[1][3]);
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stage d + 2: back-projection products with the conjugate centre taps
   // ---------------------------------------------------------------------------
   // Indexed [pick][rotated polarization][output polarization][term]
-  logic                                          bprod_valid;
-  logic signed [1:0][1:0][1:0][3:0][BPROD_W-1:0] bprod;
-  osd_smp_t    [1:0][1:0]                        bprod_raw;
+  logic                                         bprod_valid;
+  logic signed [1:0][1:0][1:0][3:0][PROD_W-1:0] bprod;
+  osd_smp_t    [1:0][1:0]                       bprod_raw;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       for (int q = 0; q < 2; q++) begin
         for (int o = 0; o < 2; o++) begin
-          bprod[i][q][o][0] <= $signed(centre[2*o+q].re) * $signed(err[i][o].re);
-          bprod[i][q][o][1] <= $signed(centre[2*o+q].im) * $signed(err[i][o].im);
-          bprod[i][q][o][2] <= $signed(centre[2*o+q].re) * $signed(err[i][o].im);
-          bprod[i][q][o][3] <= $signed(centre[2*o+q].im) * $signed(err[i][o].re);
+          bprod[i][q][o][0] <= $signed(err[i][o].re) * $signed(centre[2*o+q].re);
+          bprod[i][q][o][1] <= $signed(err[i][o].im) * $signed(centre[2*o+q].im);
+          bprod[i][q][o][2] <= $signed(err[i][o].im) * $signed(centre[2*o+q].re);
+          bprod[i][q][o][3] <= $signed(err[i][o].re) * $signed(centre[2*o+q].im);
         end
       end
     end
@@ -321,35 +338,14 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Stage d + 3: back-projection sums
   // ---------------------------------------------------------------------------
-  logic                                    bsum_valid;
-  logic signed [1:0][1:0][1:0][BSUM_W-1:0] bsum;
-  osd_smp_t    [1:0][1:0]                  bsum_raw;
-
-  function automatic logic signed [BSUM_W-1:0] bwide(input logic [BPROD_W-1:0] value);
-    return BSUM_W'($signed(value));
-  endfunction
+  logic                                   bsum_valid;
+  logic signed [1:0][1:0][1:0][SUM_W-1:0] bsum;
+  osd_smp_t    [1:0][1:0]                 bsum_raw;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       for (int q = 0; q < 2; q++) begin
-        bsum[i][q][0] <= (bwide(
-            bprod[i][q][0][0]
-        ) + bwide(
-            bprod[i][q][0][1]
-        )) + (bwide(
-            bprod[i][q][1][0]
-        ) + bwide(
-            bprod[i][q][1][1]
-        ));
-        bsum[i][q][1] <= (bwide(
-            bprod[i][q][0][2]
-        ) - bwide(
-            bprod[i][q][0][3]
-        )) + (bwide(
-            bprod[i][q][1][2]
-        ) - bwide(
-            bprod[i][q][1][3]
-        ));
+        bsum[i][q] <= conj_sum(bprod[i][q]);
       end
     end
     bsum_raw <= bprod_raw;
@@ -358,8 +354,8 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Stage d + 4: back-projected error, rounded and saturated
   // ---------------------------------------------------------------------------
-  function automatic eps_t eps_round(input logic signed [BSUM_W-1:0] value);
-    logic signed [BSUM_W-1:0] rounded;
+  function automatic eps_t eps_round(input logic signed [SUM_W-1:0] value);
+    logic signed [SUM_W-1:0] rounded;
     rounded = (value + EPS_HALF) >>> TAP_FRAC;
     if (rounded > EPS_MAX) begin
       return EPS_MAX[EPS_W-1:0];
@@ -387,8 +383,8 @@ module osd_mimo_rot_upd
   // Stage d + 5: gradient products with the conjugate raw samples
   // ---------------------------------------------------------------------------
   // Indexed [rotated polarization][input polarization][pick][term]
-  logic                                          gprod_valid;
-  logic signed [1:0][1:0][1:0][3:0][GPROD_W-1:0] gprod;
+  logic                                         gprod_valid;
+  logic signed [1:0][1:0][1:0][3:0][PROD_W-1:0] gprod;
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < 2; q++) begin
@@ -406,34 +402,13 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Stage d + 6: gradient sums
   // ---------------------------------------------------------------------------
-  logic                                    grad_valid;
-  logic signed [1:0][1:0][1:0][GSUM_W-1:0] grad;
-
-  function automatic logic signed [GSUM_W-1:0] gwide(input logic [GPROD_W-1:0] value);
-    return GSUM_W'($signed(value));
-  endfunction
+  logic                                   grad_valid;
+  logic signed [1:0][1:0][1:0][SUM_W-1:0] grad;
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < 2; q++) begin
       for (int p = 0; p < 2; p++) begin
-        grad[q][p][0] <= (gwide(
-            gprod[q][p][0][0]
-        ) + gwide(
-            gprod[q][p][0][1]
-        )) + (gwide(
-            gprod[q][p][1][0]
-        ) + gwide(
-            gprod[q][p][1][1]
-        ));
-        grad[q][p][1] <= (gwide(
-            gprod[q][p][0][2]
-        ) - gwide(
-            gprod[q][p][0][3]
-        )) + (gwide(
-            gprod[q][p][1][2]
-        ) - gwide(
-            gprod[q][p][1][3]
-        ));
+        grad[q][p] <= conj_sum(gprod[q][p]);
       end
     end
   end
@@ -443,9 +418,9 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // The shifted gradient is clamped to DELTA_W bits. Any value beyond that
   // range saturates the accumulator anyway, so the clamp changes no result.
-  function automatic logic signed [DELTA_W-1:0] step_shift(input logic signed [GSUM_W-1:0] value,
+  function automatic logic signed [DELTA_W-1:0] step_shift(input logic signed [SUM_W-1:0] value,
                                                            input logic [STEP_W-1:0] shift);
-    logic signed [GSUM_W-1:0] shifted;
+    logic signed [SUM_W-1:0] shifted;
     shifted = value >>> shift;
     if (shifted > DELTA_MAX) begin
       return DELTA_MAX[DELTA_W-1:0];
