@@ -18,6 +18,7 @@ rtl/osd_tr_det.sv
 rtl/osd_tr_cordic.sv
 rtl/osd_tr_loop.sv
 rtl/osd_tr.sv
+rtl/osd_mimo_hist.sv
 rtl/osd_mimo_slice.sv
 rtl/osd_mimo_rot.sv
 rtl/osd_mimo_rot_upd.sv

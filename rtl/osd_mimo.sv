@@ -164,33 +164,23 @@ module osd_mimo
   // ---------------------------------------------------------------------------
   // Sample history and extended window, rotated samples
   // ---------------------------------------------------------------------------
-  osd_smp_t [1:0][HIST-1:0] hist;
-  osd_smp_t [1:0][ EXT-1:0] ext;
+  osd_smp_t [1:0][2*P-1:0] rot_smp;
+  osd_smp_t [1:0][EXT-1:0] ext;
 
-  always_comb begin
-    for (int n = 0; n < HIST; n++) begin
-      ext[0][n] = hist[0][n];
-      ext[1][n] = hist[1][n];
-    end
-    for (int i = 0; i < 2 * P; i++) begin
-      ext[0][HIST+i] = rot_beat.x[i];
-      ext[1][HIST+i] = rot_beat.y[i];
-    end
-  end
+  assign rot_smp[0] = rot_beat.x;
+  assign rot_smp[1] = rot_beat.y;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist <= '0;
-    end else if (ctl.clear) begin
-      hist <= '0;
-    end else if (beat_in) begin
-      for (int q = 0; q < 2; q++) begin
-        for (int n = 0; n < HIST; n++) begin
-          hist[q][n] <= ext[q][2*P+n];
-        end
-      end
-    end
-  end
+  osd_mimo_hist #(
+      .CFG  (CFG),
+      .DEPTH(HIST)
+  ) u_hist (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (ctl.clear),
+      .advance(beat_in),
+      .smp    (rot_smp),
+      .ext    (ext)
+  );
 
   // ---------------------------------------------------------------------------
   // Valid and tag pipeline

@@ -132,35 +132,24 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Raw samples at the centre tap of the picks
   // ---------------------------------------------------------------------------
-  osd_smp_t [1:0][ CENTRE-1:0] raw_hist;
+  osd_smp_t [1:0][    2*P-1:0] raw_smp;
   osd_smp_t [1:0][RAW_EXT-1:0] raw_ext;
   osd_smp_t [1:0][        1:0] raw_pick;
 
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int n = 0; n < CENTRE; n++) begin
-        raw_ext[p][n] = raw_hist[p][n];
-      end
-    end
-    for (int i = 0; i < 2 * P; i++) begin
-      raw_ext[0][CENTRE+i] = tr_beat.x[i];
-      raw_ext[1][CENTRE+i] = tr_beat.y[i];
-    end
-  end
+  assign raw_smp[0] = tr_beat.x;
+  assign raw_smp[1] = tr_beat.y;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raw_hist <= '0;
-    end else if (ctl.clear) begin
-      raw_hist <= '0;
-    end else if (beat_in) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < CENTRE; n++) begin
-          raw_hist[p][n] <= raw_ext[p][2*P+n];
-        end
-      end
-    end
-  end
+  osd_mimo_hist #(
+      .CFG  (CFG),
+      .DEPTH(CENTRE)
+  ) u_raw_hist (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (ctl.clear),
+      .advance(beat_in),
+      .smp    (raw_smp),
+      .ext    (raw_ext)
+  );
 
   // Sample 2j - C of the beat sits at raw_ext[2j]
   always_comb begin

@@ -34,14 +34,16 @@ for the next beat that enters.
 The unit also exports, for every beat, the windows of two symbol positions
 to the update engine.
 
-The arithmetic is split into four modules. ``osd_mimo_rot`` applies ``R``
+The arithmetic is split into five modules. ``osd_mimo_rot`` applies ``R``
 to the samples of a beat. ``osd_mimo_rot_upd`` pairs the references with
 the outputs of the same beat and keeps ``R``. ``2P`` slices
 (``osd_mimo_slice``), one for each output polarization and symbol position,
 each hold the ``2 x NTAPS`` complex products of one output symbol, its
-adder tree, the rounding and the saturation. The top module keeps the tap
-banks, the sample history, the window export, the tag pipeline and the
-terms that the slices share.
+adder tree, the rounding and the saturation. ``osd_mimo_hist`` keeps a
+sample history, once for the rotated samples of the butterfly and once for
+the input samples that the update reads. The top module keeps the tap
+banks, the window export, the tag pipeline and the terms that the slices
+share.
 
 2 Ports
 =======

@@ -11,7 +11,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . osd_pkg.sv osd_mimo_pkg.sv osd_ram_1r1w.sv osd_mimo_slice.sv osd_mimo_rot.sv osd_mimo_rot_upd.sv osd_mimo.sv fv_osd_mimo_bank.sv --top fv_osd_mimo_bank
+read_slang -D FORMAL -I . osd_pkg.sv osd_mimo_pkg.sv osd_ram_1r1w.sv osd_mimo_hist.sv osd_mimo_slice.sv osd_mimo_rot.sv osd_mimo_rot_upd.sv osd_mimo.sv fv_osd_mimo_bank.sv --top fv_osd_mimo_bank
 prep -top fv_osd_mimo_bank
 
 [files]
@@ -19,6 +19,7 @@ rtl/osd_pkg.sv
 rtl/osd_types.svh
 rtl/osd_mimo_pkg.sv
 rtl/osd_ram_1r1w.sv
+rtl/osd_mimo_hist.sv
 rtl/osd_mimo_slice.sv
 rtl/osd_mimo_rot.sv
 rtl/osd_mimo_rot_upd.sv
