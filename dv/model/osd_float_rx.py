@@ -92,8 +92,8 @@ class RxCfg:
     cent_span: int = None             # taps off centre counted, None for all
     trk_step: float = 2.0 ** -7
     trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
-    rot_step: float = 2.0 ** -7       # input rotator step, 0 for off
-    rot_leak: float = 2.0 ** -8       # rotator leak toward identity per update
+    rot_step: float = 0.0             # input rotator step, 0 for off (register reset)
+    rot_leak: float = 2.0 ** -12      # rotator leak toward identity per update
     rot_after_trk: bool = False       # rotator error after the tracker, not before
     cpr_window: int = 32
     bps_phases: int = 16
