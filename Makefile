@@ -29,6 +29,7 @@ endif
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
+        study-slips study-window \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -98,6 +99,14 @@ STUDY_ARGS   ?=
 
 study-16qam:
 	cd dv/model && $(PYTHON) osd_qam_study.py --jobs 3 $(STUDY_ARGS)
+
+# Slips of the float receiver on the 16QAM BER cases, with and without the
+# slip repair, and the 16QAM penalty against the phase-search window
+study-slips:
+	cd dv/model && $(PYTHON) osd_slip_study.py slips --jobs 2
+
+study-window:
+	cd dv/model && $(PYTHON) osd_slip_study.py window --jobs 2
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

@@ -96,6 +96,8 @@ class RxCfg:
     tie_alternate: bool = True        # pi/4 unwrap ties alternate in sign
     ft_gain: float = 2.0 ** -10
     slip_pilots: int = 3
+    slip_repair: bool = True          # look-ahead repair, else the pilot count alone
+    slip_lag: int = 1                 # beats from a reference's beat to its correction
 
     # 16QAM steps (STEPS_16QAM), None for those of QPSK
     mu_cma_16qam: float = 0.1
@@ -210,7 +212,7 @@ class Lane:
         self.centre = 2 * ((cfg.ntaps - 1) // 4)
         self.mod16 = cfg.mods[ctx] == "16qam"
         self.trk_step = pick(cfg.trk_step, cfg.trk_step_16qam, self.mod16)
-        self.lookahead = math.ceil(15 / cfg.p)
+        self.lookahead = math.ceil(((cfg.cpr_window - 1) >> 1) / cfg.p)
         self.reset()
 
     def reset(self):
@@ -267,6 +269,9 @@ class Lane:
         self.slip_count = 0
         self.slip_state = [dict(err=0, run=0, follow=0) for _ in range(2)]
         self.slip_total = np.zeros(2)
+        self.slip_events = []    # (reference stream index, MIMO pol, step, repaired)
+        self.delay = collections.deque()
+        self.repair_reset()
         # acquisition lane
         self.codes = [[], []]
         self.search = False
@@ -301,6 +306,7 @@ class Lane:
         self.quad[:] = 0
         self.search = False
         self.found = None
+        self.repair_reset()
 
     # --------------------------------------------------------------------------
     # osd_tr
@@ -469,7 +475,7 @@ class Lane:
     def window_sum(self, arrays, b):
         w = self.cfg.cpr_window
         lo, hi = w >> 1, (w - 1) >> 1
-        first = max(b - 3, 0)
+        first = max(b - math.ceil(lo / self.p) - 1, 0)
         stack = np.concatenate(arrays[first:b + self.lookahead + 1], axis=1)
         base = (b - first) * self.p
         out = []
@@ -509,9 +515,15 @@ class Lane:
         advance = np.sum(delta, axis=1).mean()
         self.psi_last = psi[:, -1]
 
-        # pilot slip correction, once framed
+        # reference checks, once framed
         stream = tag["stream"] + np.arange(self.p)
-        if self.framed and tag["framed"]:
+        if self.cfg.slip_repair:
+            self.slip_land(phi, stream[0])
+            if self.framed and tag["framed"]:
+                self.slip_check(u, phi, stream, tag["stream"] + self.cfg.slip_lag * self.p)
+            else:
+                self.repair_reset(keep_turns=True)
+        elif self.framed and tag["framed"]:
             pos = (stream - self.frame_origin) % SF_SYMBOLS
             for j in np.nonzero((pos >= HDR_SYMBOLS) & (pos % PILOT_SPACE == 0))[0]:
                 for pol in range(2):
@@ -523,6 +535,7 @@ class Lane:
                     if step:
                         phi[src, j:] += step * math.pi / 2
                         self.slip_count += 1
+                        self.slip_events.append((int(stream[j]), src, step, False))
         self.phi_last = phi[:, -1]
 
         # derotation, decisions and references
@@ -554,12 +567,29 @@ class Lane:
             grad[1, [0, 1], [0, 1]] = grad[1, [0, 1], [0, 1]].real
             self.jones_pending.append((self.now + TRK_DELAY, self.trk_step * grad / 18.0))
 
-        # outputs after quadrant offset and swap
+        # look-ahead delay line ahead of the demapper
+        repaired = z.copy()
+        for lo, hi, pol, step in self.repairs:
+            keep = (stream >= lo) & (stream < hi)
+            repaired[pol, keep] *= np.exp(-1j * step * math.pi / 2)
+        self.repairs = [r for r in self.repairs if r[1] > stream[-1] + 1]
+        self.delay.append(dict(stream=tag["stream"], z=repaired, tag=tag, swap=self.swap,
+                               quad=self.quad.copy()))
+        while len(self.delay) > PILOT_SPACE // self.p + self.cfg.slip_lag:
+            self.output(self.delay.popleft())
+        if self.search:
+            self.header_step(codes, tag)
+        return dict(tag=tag, ref=ref[:, picks], picks=picks, z=z)
+
+    def output(self, item):
+        """Demapper side of one beat that leaves the delay line."""
+        tag = item["tag"]
+        z = item["z"]
         if tag["framed"]:
-            out = z[[self.swap, 1 - self.swap]] * np.exp(-1j * self.quad[:, None] * math.pi / 2)
+            out = z[[item["swap"], 1 - item["swap"]]] * np.exp(-1j * item["quad"][:, None] * math.pi / 2)
         else:
             out = z
-        self.out_sym.append((tag["stream"], out, tag["state"] == TRACK, tag["framed"]))
+        self.out_sym.append((item["stream"], out, tag["state"] == TRACK, tag["framed"]))
         self.out_gain.append(self.gain if self.cfg.gain_ref else 1.0)
         self.gain_measure(out, tag)
         if tag["framed"]:
@@ -567,9 +597,125 @@ class Lane:
             self.snr_err += float(np.sum(np.abs(out - dd) ** 2))
             self.snr_sig += float(np.sum(np.abs(dd) ** 2))
             self.snr_count += self.p
-        if self.search:
-            self.header_step(codes, tag)
-        return dict(tag=tag, ref=ref[:, picks], picks=picks, z=z)
+
+    def flush(self):
+        while self.delay:
+            self.output(self.delay.popleft())
+
+    # --------------------------------------------------------------------------
+    # Slip repair
+    # --------------------------------------------------------------------------
+    def repair_reset(self, keep_turns=False):
+        self.u_ref = [None, None]
+        self.err_last = np.zeros(2)          # u - u_ref of the previous symbol
+        self.crossings = [{}, {}]            # last crossing symbol of the period
+        self.counted = [dict(cnt=0, last=0, pend=0) for _ in range(2)]
+        if not keep_turns:
+            self.landing = []                # (first symbol, MIMO pol, quarter turns)
+            self.repairs = []                # (first, end, MIMO pol, quarter turns)
+
+    def slip_land(self, phi, first):
+        for item in [i for i in self.landing if i[0] <= first]:
+            phi[item[1]] += item[2] * math.pi / 2
+            self.landing.remove(item)
+
+    def slip_due(self, pol):
+        return sum(step for _, m, step in self.landing if m == pol)
+
+    def slip_log(self, pol, e, n):
+        """Crossings of u - u_ref through +-pi/4 and +-3pi/4, outward only."""
+        prev = self.err_last[pol]
+        log = self.crossings[pol]
+        for name, level in (("up1", math.pi / 4), ("up3", 3 * math.pi / 4)):
+            if prev < level <= e:
+                log[name] = n
+        for name, level in (("down1", -math.pi / 4), ("down3", -3 * math.pi / 4)):
+            if prev > level >= e:
+                log[name] = n
+        self.err_last[pol] = e
+
+    def slip_check(self, u, phi, stream, land_at):
+        """Reference symbols of one beat: logs, decisions and repairs.
+
+        The references are header symbols 0 and 32 and every pilot, so one
+        falls every 32 symbols. Each log holds the 32 symbols that end with
+        its reference. The step of a decision reaches the unwrapper at
+        land_at, and a confirmed slip turns every symbol from its crossing
+        up to land_at back by a quarter turn.
+        """
+        quarter = math.pi / 2
+        pos = (stream - self.frame_origin) % SF_SYMBOLS
+        for j in range(self.p):
+            for m in range(2):
+                if self.u_ref[m] is not None:
+                    self.slip_log(m, phi[m, j] + self.slip_due(m) * quarter - self.u_ref[m], stream[j])
+            if pos[j] % PILOT_SPACE:
+                continue
+            for m in range(2):
+                o = m ^ self.swap
+                if pos[j] < HDR_SYMBOLS:
+                    ref = (HDR_X, HDR_Y)[o][pos[j]]
+                else:
+                    ref = (PILOT_X, PILOT_Y)[o][(pos[j] - HDR_SYMBOLS) // PILOT_SPACE]
+                z = u[m, j] * np.exp(-1j * (phi[m, j] + self.quad[o] * quarter))
+                err = int((ANGLE_OF_CODE[quad_code(np.array([z]))[0]] - ANGLE_OF_CODE[ref]) % 4)
+                self.slip_decide(m, err, phi[m, j], stream[j], land_at)
+
+    def slip_decide(self, m, err, phi_ref, n, land_at):
+        """Step and repair of one reference, in the order of the rule's rows.
+
+        A pi error of the counted rule turns one quarter at the reference
+        that completes the count and one more at the next reference, in the
+        direction of u - u_ref.
+        """
+        quarter = math.pi / 2
+        due = self.slip_due(m)
+        known = self.u_ref[m] is not None
+        e = phi_ref + due * quarter - self.u_ref[m] if known else 0.0
+        way = 1 if (not known or e < 0) else -1
+        log = self.crossings[m] if known else {}
+        self.crossings[m] = {}
+        count = self.counted[m]
+        spans = []
+        step = 0
+        if count["pend"]:
+            step = count["pend"] if err % 4 == count["pend"] % 4 else 0
+            count.update(cnt=0, last=0, pend=0)
+        elif err == 0:
+            count.update(cnt=0, last=0, pend=0)
+        elif err == 1 and "down1" in log:
+            spans = [(log["down1"], 1)]
+        elif err == 3 and "up1" in log:
+            spans = [(log["up1"], -1)]
+        elif err == 2 and way == 1 and "down1" in log and "down3" in log:
+            spans = [(log["down1"], 1), (log["down3"], 1)]
+        elif err == 2 and way == -1 and "up1" in log and "up3" in log:
+            spans = [(log["up1"], -1), (log["up3"], -1)]
+        else:
+            cnt = min(count["cnt"] + 1, 15) if err == count["last"] else 1
+            if cnt >= max(self.cfg.slip_pilots, 1):
+                step = {1: 1, 3: -1, 2: way}[err]
+                count.update(cnt=0, last=0, pend=way if err == 2 else 0)
+            else:
+                count.update(cnt=cnt, last=err)
+        if spans:
+            step = sum(s for _, s in spans)
+            count.update(cnt=0, last=0, pend=0)
+        if step:
+            self.landing.append((land_at, m, step))
+            self.slip_count += 1
+            self.slip_events.append((int(n), m, step, bool(spans)))
+        for first, s in spans:
+            self.repairs.append((first, land_at, m, s))
+            for item in self.delay:
+                sel = item["stream"] + np.arange(self.p) >= first
+                item["z"][m, sel] *= np.exp(-1j * s * quarter)
+        if (err - step) % 4 == 0:
+            self.slip_agree(m, phi_ref + (due + step) * quarter)
+
+    def slip_agree(self, m, phase):
+        self.u_ref[m] = phase
+        self.err_last[m] = 0.0
 
     def gain_measure(self, out, tag):
         """Decision-directed output gain of osd_demap, updated per superframe."""
@@ -898,6 +1044,8 @@ class Receiver:
                 self.ctx_cycle(c)
             if on_cycle is not None and on_cycle(self, cyc):
                 break
+        for lane in self.lanes:
+            lane.flush()
         return self
 
     def lane_beat(self, c, beat, cyc):
@@ -1127,7 +1275,8 @@ def evaluate(rx, c, frame, first_symbol=0, track_only=True, arrays=False):
     """Output SNR against the transmitted symbols, BER and counts of one context.
 
     The BER decides with the demapper's 16QAM levels, scaled by its gain.
-    With arrays the symbols, sent points, gains and sent bits are returned too.
+    With arrays the symbols, sent points, gains, sent bits and the symbol
+    indices in the sent frame are returned too.
     """
     lane = rx.lanes[c]
     if not lane.framed:
@@ -1179,7 +1328,7 @@ def evaluate(rx, c, frame, first_symbol=0, track_only=True, arrays=False):
                  ber_gain_fit=fit_errors / max(nbits, 1), delta=delta,
                  demap_gain=float(np.mean(g)))
     if arrays:
-        score.update(z=z, points=a, gains=g, tx_bits=tx_bits, mod16=mod16)
+        score.update(z=z, points=a, gains=g, tx_bits=tx_bits, mod16=mod16, index=m)
     return score
 
 
