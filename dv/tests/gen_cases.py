@@ -27,6 +27,26 @@ SINGULAR_JONES = ((1 / math.sqrt(2), 1j / math.sqrt(2)),
                   (1j / math.sqrt(2), 1 / math.sqrt(2)))
 
 # ------------------------------------------------------------------------------
+# Carrier paths
+# ------------------------------------------------------------------------------
+def slip_ramps(start, events, depth=0.825, steps=8, spacing=2):
+    """Carrier steps of quarter-turn slips that the phase search follows.
+
+    At each (superframe, position) the carrier falls by depth in steps over
+    the symbols before it and then turns a quarter turn back, so the phase
+    search, which cannot see the quarter turn, passes -pi/4 and keeps the
+    fall. The result lags the carrier by a quarter turn from there on.
+    """
+    out = []
+    for sf, pos in events:
+        end = sf * SF + pos - start
+        for k in range(steps):
+            out.append((end - (steps - k) * spacing, -depth / steps))
+        out.append((end, math.pi / 2))
+    return tuple(out)
+
+
+# ------------------------------------------------------------------------------
 # Case list, one entry per subcarrier (entry c % len is used for subcarrier c)
 # ------------------------------------------------------------------------------
 # Each entry gives ChanCfg fields.  Seeds differ per subcarrier, and start
@@ -142,6 +162,24 @@ CASES = {
              rot_angle=0.4, start_symbol=2600),
         dict(seed=2502, mods=("16qam",), snr_db=13.9, freq_hz=-180e6,
              rot_angle=1.0, start_symbol=6600),
+    ]),
+    # further realizations of the BER case, four subcarriers for the default build
+    "ber_16qam_b": dict(superframes=8, subcarriers=[
+        dict(seed=2511, mods=("16qam",), snr_db=13.9, freq_hz=150e6,
+             rot_angle=0.7, start_symbol=3300),
+        dict(seed=2512, mods=("16qam",), snr_db=13.9, freq_hz=-120e6,
+             rot_angle=1.3, start_symbol=7100),
+        dict(seed=2513, mods=("16qam",), snr_db=13.9, freq_hz=60e6,
+             rot_angle=0.2, start_symbol=500),
+        dict(seed=2514, mods=("16qam",), snr_db=13.9, freq_hz=-250e6,
+             rot_angle=0.9, start_symbol=5200),
+    ]),
+    # slips that the phase search makes in mid-period, in superframes 5 and 6
+    "slip_repair": dict(superframes=8, subcarriers=[
+        dict(seed=2801, mods=("16qam",), snr_db=20.0, freq_hz=100e6, rot_angle=0.4,
+             jumps=slip_ramps(2600, ((5, 3016), (6, 5016))), start_symbol=2600),
+        dict(seed=2802, mods=("16qam",), snr_db=20.0, freq_hz=-180e6, rot_angle=1.0,
+             jumps=slip_ramps(6600, ((5, 1048), (6, 7000))), start_symbol=6600),
     ]),
     # a quarter-turn carrier step on the pilot at symbol 3264 of superframe 5
     "slip_pilot": dict(superframes=8, subcarriers=[
