@@ -64,6 +64,7 @@ module osd_cpr_probe
     input int out_quad_x,
     input int out_quad_y,
     input int out_slip,
+    input int out_slip_repaired,
     input int ref_valid,
     input int ref_tag,
     input bit [4*24-1:0] ref_rot,
@@ -150,6 +151,7 @@ module osd_cpr_probe
         quad_x,
         quad_y,
         int'(cpr_beat.slip),
+        int'(cpr_beat.slip_repaired),
         int'(dd_ref.valid),
         pack_tag(
           dd_ref.tag

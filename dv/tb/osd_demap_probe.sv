@@ -54,6 +54,7 @@ module osd_demap_probe
     input int framed,
     input int track,
     input int slip,
+    input int slip_repaired,
     input bit [8*24-1:0] xs,
     input bit [8*24-1:0] ys,
     input int mod16,
@@ -129,7 +130,7 @@ module osd_demap_probe
       end
       osd_dm_step(lane, int'(cpr_beat.valid), int'(cpr_beat.tag.beat_idx), int'(cpr_beat.tag.sof),
                   int'(cpr_beat.tag.cfg_epoch), int'(cpr_beat.tag.framed), int'(cpr_beat.tag.track),
-                  int'(cpr_beat.slip), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale_qpsk),
+                  int'(cpr_beat.slip), int'(cpr_beat.slip_repaired), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale_qpsk),
                   int'(ctx_cfg.llr_scale_16qam), int'(ctx_cfg.snr_thresh), int'(ctx_cfg.hdr_thresh), int'(ctl.state),
                   int'(ctl.clear), int'(ctl.clear_pending), int'(ctl.snr_win_start),
                   int'(cnt.lock_count),

@@ -79,6 +79,7 @@ module tb_osd_demap #(
     cpr_beat.tag.framed    = 1'b1;
     cpr_beat.tag.track     = track;
     cpr_beat.slip          = rng.range(0, 150) == 0;
+    cpr_beat.slip_repaired = cpr_beat.slip && rng.range(0, 1) == 0;
     for (int j = 0; j < P; j++) begin
       int n = beat_idx * P + j;
       if (n < 64) begin

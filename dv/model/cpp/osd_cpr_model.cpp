@@ -57,6 +57,17 @@ Cplx quadrant(const Cplx& z, int q) {
   }
 }
 
+int octant(int32_t phi, int32_t ref) {
+  return static_cast<int>(sext(static_cast<uint64_t>(phi - ref) & 0xffff, 16) >> 13);
+}
+
+const int INDEX_OF_CODE[4] = {0, 3, 1, 2};
+const int CODE_OF_INDEX[4] = {0, 2, 3, 1};
+
+uint8_t turn_code(uint8_t code, int q) { return static_cast<uint8_t>(CODE_OF_INDEX[(INDEX_OF_CODE[code & 3] - q) & 3]); }
+
+enum { UP1, UP3, DN1, DN3 };
+
 int log2i(int v) {
   int r = 0;
   while ((1 << r) < v) r++;
@@ -68,7 +79,7 @@ int log2i(int v) {
 // -----------------------------------------------------------------------------
 // State
 // -----------------------------------------------------------------------------
-Cpr::Cpr(int p) : p_(p), l_((15 + p - 1) / p) { reset(); }
+Cpr::Cpr(int p) : p_(p), l_((15 + p - 1) / p), d_(PILOT_SPACING / p + 1) { reset(); }
 
 void Cpr::reset() {
   uint64_t keep = cycle_;
@@ -90,6 +101,8 @@ void Cpr::reset() {
   swap_ = false;
   quad_[0] = quad_[1] = 0;
   clear_slip();
+  line_.clear();
+  out_cycle_ = ~0ull;
   ft_word_ = 0;
   cycle_ = keep;
 }
@@ -107,11 +120,22 @@ void Cpr::identity() {
 }
 
 void Cpr::clear_slip() {
-  for (int i = 0; i < 2; i++) {
-    turn_[i] = 0;
-    cnt_[i] = 0;
-    last_[i] = 0;
-    pend_[i] = false;
+  clear_rule();
+  for (int m = 0; m < 2; m++) {
+    turn_[m] = 0;
+    phi_ref_[m] = 0;
+  }
+}
+
+// a beat without framed keeps the turns and the reference phases
+void Cpr::clear_rule() {
+  for (int m = 0; m < 2; m++) {
+    ref_ok_[m] = false;
+    for (int k = 0; k < 4; k++) log_[m][k] = 0;
+    cnt_[m] = 0;
+    last_[m] = 0;
+    pend_[m] = false;
+    pdir_[m] = 0;
   }
 }
 
@@ -263,6 +287,7 @@ void Cpr::unwrap(Beat& b) {
     phi_last_[pol] = phi_prev;
     b.advance += advance;
   }
+  b.init = init_;
   init_ = false;
 
   // derotation
@@ -281,55 +306,107 @@ void Cpr::unwrap(Beat& b) {
   b.unwrapped = true;
 }
 
-// pilot slip rule, decisions, references, quadrant offsets and swap, T + 21
+// crossing log of one symbol of MIMO polarization m
+void Cpr::log_symbol(int m, int32_t phi, int offset) {
+  if (ref_ok_[m]) {
+    int before = octant(phi_prev_[m], phi_ref_[m]);
+    int now = octant(phi, phi_ref_[m]);
+    if (before == 0 && now == 1) log_[m][UP1] = offset;
+    if (before == 2 && now == 3) log_[m][UP3] = offset;
+    if (before == -1 && now == -2) log_[m][DN1] = offset;
+    if (before == -3 && now == -4) log_[m][DN3] = offset;
+  }
+  phi_prev_[m] = phi;
+}
+
+// reference rule of MIMO polarization m at lane 0 of b, symbol n; returns the step
+int Cpr::rule(Beat& b, int m, int n, int limit) {
+  int o = m ^ (swap_ ? 1 : 0);
+  Cplx w = quadrant(b.z[m][0], (turn_[m] + quad_[m]) & 3);
+  int code = ((w.re < 0) << 1) | (w.im < 0);
+  int known;
+  if (n < HDR_SYMBOLS) known = o == 0 ? HDR_X[n] : HDR_Y[n];
+  else known = o == 0 ? PILOT_X[(n - HDR_SYMBOLS) / PILOT_SPACING] : PILOT_Y[(n - HDR_SYMBOLS) / PILOT_SPACING];
+  int err = (INDEX_OF_CODE[code] - INDEX_OF_CODE[known]) & 3;
+  int32_t e_r = static_cast<int32_t>(sext(static_cast<uint64_t>(b.phi[m][0] - phi_ref_[m]) & 0xffff, 16));
+  int dir = (e_r < 0 || !ref_ok_[m]) ? 1 : 3;
+  const int* log = log_[m];
+
+  int step = 0;
+  int ranges[2] = {0, 0};
+  int turn = 0;
+  if (pend_[m]) {
+    step = err == pdir_[m] ? pdir_[m] : 0;
+    cnt_[m] = last_[m] = 0;
+    pend_[m] = false;
+    pdir_[m] = 0;
+  } else if (err == 0) {
+    cnt_[m] = last_[m] = 0;
+  } else if (err == 1 && log[DN1]) {
+    step = 1;
+    ranges[0] = log[DN1];
+    turn = 1;
+  } else if (err == 3 && log[UP1]) {
+    step = 3;
+    ranges[0] = log[UP1];
+    turn = 3;
+  } else if (err == 2 && dir == 1 && log[DN1] && log[DN3]) {
+    step = 2;
+    ranges[0] = log[DN1];
+    ranges[1] = log[DN3];
+    turn = 1;
+  } else if (err == 2 && dir == 3 && log[UP1] && log[UP3]) {
+    step = 2;
+    ranges[0] = log[UP1];
+    ranges[1] = log[UP3];
+    turn = 3;
+  } else {
+    int count = err == last_[m] ? (cnt_[m] + 1 > 15 ? 15 : cnt_[m] + 1) : 1;
+    if (count >= limit) {
+      step = err == 2 ? dir : err;
+      cnt_[m] = last_[m] = 0;
+      pend_[m] = err == 2;
+      pdir_[m] = err == 2 ? dir : 0;
+    } else {
+      cnt_[m] = count;
+      last_[m] = err;
+    }
+  }
+  if (ranges[0]) {
+    cnt_[m] = last_[m] = 0;
+    pend_[m] = false;
+    pdir_[m] = 0;
+  }
+  for (int k = 0; k < 2; k++)
+    if (ranges[k]) b.repair[b.repairs++] = Repair{m, b.first_sym - PILOT_SPACING + ranges[k], turn};
+
+  if (((err - step) & 3) == 0) {
+    phi_ref_[m] = b.phi[m][0];
+    ref_ok_[m] = true;
+  }
+  for (int k = 0; k < 4; k++) log_[m][k] = 0;
+  return step;
+}
+
+// crossing log, reference rule, decisions, references, quadrant offsets and swap, T + 21
 void Cpr::finish(Beat& b) {
-  static const int INDEX_OF_CODE[4] = {0, 3, 1, 2};
   const auto& cos = cos_table();
   bool framed = b.in.tag.framed;
   bool mod16 = b.cfg.mod16;
 
-  // pilot rule, before the beat's output is formed
-  int n = b.in.tag.beat_idx * p_;
-  bool slip = false;
-  if (framed && n >= HDR_SYMBOLS && n % PILOT_SPACING == 0) {
-    int limit = cfg_.slip_pilots == 0 ? 1 : static_cast<int>(cfg_.slip_pilots);
-    int steps[2] = {0, 0};
-    for (int o = 0; o < 2; o++) {
-      int m = o ^ (swap_ ? 1 : 0);
-      Cplx w = quadrant(b.z[m][0], (turn_[m] + quad_[m]) & 3);
-      int code = ((w.re < 0) << 1) | (w.im < 0);
-      int pilot = o == 0 ? PILOT_X[(n - HDR_SYMBOLS) / PILOT_SPACING] : PILOT_Y[(n - HDR_SYMBOLS) / PILOT_SPACING];
-      int err = (INDEX_OF_CODE[code] - INDEX_OF_CODE[pilot] + 4) & 3;
-      int step = 0;
-      if (pend_[o]) {
-        step = err == 1 ? 1 : 0;
-        cnt_[o] = 0;
-        last_[o] = 0;
-        pend_[o] = false;
-      } else if (err == 0) {
-        cnt_[o] = 0;
-        last_[o] = 0;
-        pend_[o] = false;
-      } else {
-        int count = err == last_[o] ? (cnt_[o] + 1 > 15 ? 15 : cnt_[o] + 1) : 1;
-        if (count >= limit) {
-          step = err == 3 ? 3 : 1;
-          cnt_[o] = 0;
-          last_[o] = 0;
-          pend_[o] = err == 2;
-        } else {
-          cnt_[o] = count;
-          last_[o] = err;
-          pend_[o] = false;
-        }
-      }
-      steps[o] = step;
-    }
-    for (int o = 0; o < 2; o++) {
-      int m = o ^ (swap_ ? 1 : 0);
-      turn_[m] = (turn_[m] + steps[o]) & 3;
-      if (steps[o] != 0) slip = true;
-    }
+  // the rule runs before the beat's output is formed, and its steps take
+  // effect from the next beat
+  int steps[2] = {0, 0};
+  b.repairs = 0;
+  bool active = framed && !b.init;
+  if (!active) clear_rule();
+  int limit = cfg_.slip_pilots == 0 ? 1 : static_cast<int>(cfg_.slip_pilots);
+  for (int j = 0; j < p_; j++) {
+    int n = b.in.tag.beat_idx * p_ + j;
+    int offset = (n + PILOT_SPACING - 1) % PILOT_SPACING + 1;
+    for (int m = 0; m < 2; m++) log_symbol(m, b.phi[m][j], offset);
+    if (active && n % PILOT_SPACING == 0)
+      for (int m = 0; m < 2; m++) steps[m] = rule(b, m, n, limit);
   }
 
   int j0 = b.in.tag.beat_idx % (p_ / 2);
@@ -363,7 +440,36 @@ void Cpr::finish(Beat& b) {
     b.out.x[j] = zx;
     b.out.y[j] = zy;
   }
-  b.out.slip = slip;
+  b.swap = swap_;
+  b.out.slip = steps[0] != 0 || steps[1] != 0;
+  b.out.slip_repaired = b.repairs != 0;
+  for (int m = 0; m < 2; m++) turn_[m] = (turn_[m] + steps[m]) & 3;
+}
+
+// entry into the delay line with the repairs of the entering beat, T + 24
+void Cpr::hold(const Beat& b, uint64_t c) {
+  line_.push_back(Held{b.out, b.first_sym, b.in.tag.framed, b.swap});
+  for (Held& h : line_) {
+    if (!h.framed) continue;
+    for (int j = 0; j < p_; j++) {
+      for (int m = 0; m < 2; m++) {
+        int q = 0;
+        for (int k = 0; k < b.repairs; k++)
+          if (b.repair[k].pol == m && h.first_sym + j >= b.repair[k].first) q += b.repair[k].turn;
+        q &= 3;
+        if (q == 0) continue;
+        Cplx& x = (m ^ (h.swap ? 1 : 0)) == 0 ? h.out.x[j] : h.out.y[j];
+        x = quadrant(x, q);
+        uint8_t& code = m == 0 ? h.out.quad_x[j] : h.out.quad_y[j];
+        code = turn_code(code, q);
+      }
+    }
+  }
+  if (line_.size() > static_cast<size_t>(d_)) {
+    out_reg_ = line_.front().out;
+    out_cycle_ = c + 1;
+    line_.pop_front();
+  }
 }
 
 // polarization tracker update, T + 27
@@ -407,10 +513,13 @@ CprOut Cpr::begin() const {
   out.ft_word = ft_word_;
   for (const Beat& b : beats_)
     if (b.ready && cycle_ == b.t_ready + 24) {
-      out.valid = true;
-      out.beat = b.out;
+      out.ref_valid = true;
       out.ref = b.ref;
     }
+  if (cycle_ == out_cycle_) {
+    out.valid = true;
+    out.beat = out_reg_;
+  }
   return out;
 }
 
@@ -436,6 +545,7 @@ void Cpr::advance(const CprIn& in) {
       ft_word_ = sat(ft_word_ + term, 32);
     }
     if (c == t + 21) finish(b);
+    if (c == t + 24) hold(b, c);
     if (c == t + 27 && tracking && !wipe) track(b);
   }
   while (!beats_.empty() && beats_.front().ready && c >= beats_.front().t_ready + 27) beats_.pop_front();

@@ -44,8 +44,9 @@ struct DdRef {
 };
 
 struct CprOut {
-  bool valid = false;
+  bool valid = false;       // cpr_beat, after the delay line
   CprBeat beat;
+  bool ref_valid = false;   // dd_ref
   DdRef ref;
   int64_t ft_word = 0;
 };
@@ -68,6 +69,13 @@ class Cpr {
     uint32_t window;    // W of the symbol's beat
   };
 
+  // one repair range of a MIMO polarization: symbols from first on
+  struct Repair {
+    int pol = 0;
+    uint64_t first = 0;
+    int turn = 0;
+  };
+
   struct Beat {
     EqBeat in;
     CprCfg cfg;
@@ -80,6 +88,18 @@ class Cpr {
     CprBeat out;
     DdRef ref;
     Cplx z[2][MAX_P];
+    bool swap = false;       // swap the output was formed with
+    bool init = false;       // first beat after the unwrap init flag
+    int repairs = 0;
+    Repair repair[4];
+  };
+
+  // delay line entry
+  struct Held {
+    CprBeat out;
+    uint64_t first_sym = 0;
+    bool framed = false;
+    bool swap = false;
   };
 
   void enter(const EqBeat& beat, uint64_t c);
@@ -87,6 +107,9 @@ class Cpr {
   void identity();
   void unwrap(Beat& b);
   void finish(Beat& b);
+  void log_symbol(int m, int32_t phi, int offset);
+  int rule(Beat& b, int m, int n, int limit);
+  void hold(const Beat& b, uint64_t c);
   void track(Beat& b);
   int32_t raw_estimate(uint64_t n, int pol, bool mod16) const;
 
@@ -121,12 +144,24 @@ class Cpr {
   bool swap_ = false;
   uint8_t quad_[2] = {0, 0};
 
-  // pilot slip rule: turns per MIMO polarization, counts per output
+  // reference slip rule per MIMO polarization
   void clear_slip();
+  void clear_rule();
   int turn_[2] = {0, 0};
+  int32_t phi_ref_[2] = {0, 0};
+  bool ref_ok_[2] = {false, false};
+  int32_t phi_prev_[2] = {0, 0};   // unwrapped phase of the last symbol
+  int log_[2][4] = {};             // offsets of up1, up3, dn1, dn3, 0 for none
   int cnt_[2] = {0, 0};
   int last_[2] = {0, 0};
   bool pend_[2] = {false, false};
+  int pdir_[2] = {0, 0};
+
+  // delay line and the cpr_beat register
+  int d_;
+  std::deque<Held> line_;
+  CprBeat out_reg_;
+  uint64_t out_cycle_ = ~0ull;
 
   int64_t ft_word_ = 0;
 };

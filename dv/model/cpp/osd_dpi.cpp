@@ -88,6 +88,7 @@ void osd_dm_reset(int lane) {
 }
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
+                 int slip_repaired,
                  const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int llr_scale, int llr_scale_16qam, int snr_thresh,
                  int hdr_thresh, int state, int clear, int clear_pending, int snr_win_start, int lock_count,
                  int lol_count,
@@ -102,6 +103,7 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   in.beat.tag.framed = framed != 0;
   in.beat.tag.track = track != 0;
   in.beat.slip = slip != 0;
+  in.beat.slip_repaired = slip_repaired != 0;
   for (int j = 0; j < dl.p; j++) {
     uint32_t wx = get_bits(xs, 24 * j, 24);
     uint32_t wy = get_bits(ys, 24 * j, 24);
@@ -217,7 +219,8 @@ void osd_cpr_reset(int lane) {
 int osd_cpr_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBitVecVal* ys, int mod16, int window,
                  int trk_step, int trk_step_16qam, int ft_gain, int slip_pilots, int state, int clear, int cma_entry, int sync_valid, int sync_swap,
                  int sync_quad_x, int sync_quad_y, int out_valid, int out_tag, const svBitVecVal* out_xs,
-                 const svBitVecVal* out_ys, int out_quad_x, int out_quad_y, int out_slip, int ref_valid,
+                 const svBitVecVal* out_ys, int out_quad_x, int out_quad_y, int out_slip,
+                 int out_slip_repaired, int ref_valid,
                  int ref_tag, const svBitVecVal* ref_rot, int ft_word) {
   CprLane& cl = cpr_lanes[lane];
   int p = cl.p;
@@ -247,11 +250,12 @@ int osd_cpr_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBi
   int ft_differs = static_cast<uint32_t>(out.ft_word) != static_cast<uint32_t>(ft_word);
   std::ostringstream ft;
   if (ft_differs) ft << " ft_word " << ft_word << " model " << static_cast<int32_t>(out.ft_word) << ";";
-  if ((out_valid != 0) != out.valid || (ref_valid != 0) != out.valid) {
-    err << " valid " << out_valid << "/" << ref_valid << " model " << out.valid << ";";
-  } else if (out.valid) {
+  if ((out_valid != 0) != out.valid || (ref_valid != 0) != out.ref_valid) {
+    err << " valid " << out_valid << "/" << ref_valid << " model " << out.valid << "/" << out.ref_valid << ";";
+  }
+  if (out.valid && (out_valid != 0)) {
     int exp_tag = pack_tag(out.beat.tag);
-    if (out_tag != exp_tag || ref_tag != exp_tag) err << " tag " << out_tag << " model " << exp_tag << ";";
+    if (out_tag != exp_tag) err << " tag " << out_tag << " model " << exp_tag << ";";
     for (int j = 0; j < p; j++) {
       if (!(sym24(out_xs, j) == out.beat.x[j]))
         err << " x[" << j << "] " << cplx(sym24(out_xs, j)) << " model " << cplx(out.beat.x[j]) << ";";
@@ -264,6 +268,12 @@ int osd_cpr_step(int lane, int valid, int tag, const svBitVecVal* xs, const svBi
             << int(out.beat.quad_y[j]) << ";";
     }
     if ((out_slip != 0) != out.beat.slip) err << " slip " << out_slip << " model " << out.beat.slip << ";";
+    if ((out_slip_repaired != 0) != out.beat.slip_repaired)
+      err << " slip_repaired " << out_slip_repaired << " model " << out.beat.slip_repaired << ";";
+  }
+  if (out.ref_valid && (ref_valid != 0)) {
+    int exp_tag = pack_tag(out.ref.tag);
+    if (ref_tag != exp_tag) err << " ref tag " << ref_tag << " model " << exp_tag << ";";
     for (int i = 0; i < 2; i++)
       for (int q = 0; q < 2; q++) {
         osd_model::Cplx r = sym24(ref_rot, 2 * i + q);

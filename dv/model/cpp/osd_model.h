@@ -96,6 +96,7 @@ struct CprBeat {
   std::array<uint8_t, MAX_P> quad_x{};
   std::array<uint8_t, MAX_P> quad_y{};
   bool slip = false;
+  bool slip_repaired = false;
 };
 
 struct LlrBeat {

@@ -60,7 +60,7 @@ void Top::step(const TopIn& in) {
     for (int q = 0; q < 2; q++)
       for (int pol = 0; pol < 2; pol++)
         for (int k = 0; k < UPD_MAX_NTAPS; k++) u.win[q][pol][k] = lane.mimo().win.win[q][pol][k];
-    u.ref_valid = lane.cpr().valid;
+    u.ref_valid = lane.cpr().ref_valid;
     u.ref_tag = lane.cpr().ref.tag;
     for (int q = 0; q < 2; q++)
       for (int pol = 0; pol < 2; pol++) u.ref[q][pol] = lane.cpr().ref.ref[q][pol];
