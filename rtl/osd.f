@@ -23,6 +23,7 @@ rtl/osd_cpr_metric.sv
 rtl/osd_cpr_window.sv
 rtl/osd_cpr_phase.sv
 rtl/osd_cpr_out.sv
+rtl/osd_cpr_repair.sv
 rtl/osd_cpr_track.sv
 rtl/osd_cpr.sv
 rtl/osd_demap_sym.sv

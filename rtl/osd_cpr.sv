@@ -396,6 +396,8 @@ module osd_cpr
   osd_tag_t                       d_tag;
   logic                           d_mod16;
   osd_sym_t [P-1:0][   1:0]       d_z;
+  logic     [P-1:0][   1:0][15:0] d_phi;
+  logic                           d_init;
   logic     [P-1:0][   1:0][11:0] d_cos;
   logic     [P-1:0][   1:0][11:0] d_sin;
   osd_sym_t [  1:0][   1:0]       d_pick_u;
@@ -423,6 +425,8 @@ module osd_cpr
       .out_tag   (d_tag),
       .out_mod16 (d_mod16),
       .out_z     (d_z),
+      .out_phi   (d_phi),
+      .out_init  (d_init),
       .out_cos   (d_cos),
       .out_sin   (d_sin),
       .out_pick_u(d_pick_u),
@@ -431,10 +435,18 @@ module osd_cpr
   );
 
   // ---------------------------------------------------------------------------
-  // Slip rule, references and output beat
+  // Reference rule, references and output beat
   // ---------------------------------------------------------------------------
-  osd_sym_t [1:0][1:0] o_pick_u;
-  osd_sym_t [1:0][NT-1:0][1:0] o_pick_s;
+  osd_sym_t  [1:0][1:0]          o_pick_u;
+  osd_sym_t  [1:0][NT-1:0][1:0]  o_pick_s;
+  cpr_beat_t                     r_beat;
+  logic                          r_swap;
+  logic      [1:0][1:0]          r_turn;
+  logic                          r_fresh;
+  logic      [1:0][1:0]          r_step;
+  logic      [1:0][1:0]          r_rep_q;
+  logic      [1:0][1:0]          r_rng_on;
+  logic      [1:0][1:0][4:0]     r_rng_dist;
 
   osd_cpr_out #(
       .CFG       (CFG),
@@ -450,14 +462,44 @@ module osd_cpr
       .in_tag     (d_tag),
       .in_mod16   (d_mod16),
       .in_z       (d_z),
+      .in_phi     (d_phi),
+      .in_init    (d_init),
       .in_cos     (d_cos),
       .in_sin     (d_sin),
       .in_pick_u  (d_pick_u),
       .in_pick_s  (d_pick_s),
-      .cpr_beat   (cpr_beat),
+      .out_beat    (r_beat),
+      .out_swap    (r_swap),
+      .out_turn    (r_turn),
+      .out_fresh   (r_fresh),
+      .out_step    (r_step),
+      .out_rep_q   (r_rep_q),
+      .out_rng_on  (r_rng_on),
+      .out_rng_dist(r_rng_dist),
       .dd_ref     (dd_ref),
       .out_pick_u (o_pick_u),
       .out_pick_s (o_pick_s)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Delay line and repair
+  // ---------------------------------------------------------------------------
+  osd_cpr_repair #(
+      .CFG       (CFG),
+      .cpr_beat_t(cpr_beat_t)
+  ) u_repair (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl        (ctl),
+      .in_beat    (r_beat),
+      .in_swap    (r_swap),
+      .in_turn    (r_turn),
+      .in_fresh   (r_fresh),
+      .in_step    (r_step),
+      .in_rep_q   (r_rep_q),
+      .in_rng_on  (r_rng_on),
+      .in_rng_dist(r_rng_dist),
+      .cpr_beat   (cpr_beat)
   );
 
   // ---------------------------------------------------------------------------
@@ -594,6 +636,41 @@ module osd_cpr
   a_window_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     eq_beat.valid |-> (beat_window >= WIN_W'(1) && beat_window <= WIN_W'(CPR_WIN_MAX)));
+
+  // Repaired stream: the quarter turns of consecutive framed symbols differ
+  // only at a repaired crossing or a counted correction, by the marked step.
+  logic [1:0][1:0] chk_last_turn;
+  logic            chk_last_framed;
+  logic            chk_repair_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_last_framed <= 1'b0;
+    end else if (ctl.clear) begin
+      chk_last_framed <= 1'b0;
+    end else if (cpr_beat.valid) begin
+      chk_last_framed <= cpr_beat.tag.framed;
+      chk_last_turn   <= u_repair.chk_out_turn[P-1];
+    end
+  end
+
+  always_comb begin
+    chk_repair_ok = 1'b1;
+    for (int j = 0; j < P; j++) begin
+      for (int m = 0; m < 2; m++) begin
+        logic [1:0] prev;
+        logic       prev_framed;
+        prev = (j == 0) ? chk_last_turn[m] : u_repair.chk_out_turn[j-1][m];
+        prev_framed = (j == 0) ? chk_last_framed && !u_repair.chk_out_fresh : 1'b1;
+        if (cpr_beat.tag.framed && prev_framed
+            && (u_repair.chk_out_turn[j][m] - prev) != u_repair.chk_out_mark[j][m])
+          chk_repair_ok = 1'b0;
+      end
+    end
+  end
+
+  a_repair_continuous :
+  assert property (@(posedge clk) disable iff (!rst_n) cpr_beat.valid |-> chk_repair_ok);
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ module osd_cpr_phase
     output osd_tag_t                                    out_tag,
     output logic                                        out_mod16,
     output osd_sym_t    [CFG.p-1:0][         1:0]       out_z,
+    output logic        [CFG.p-1:0][         1:0][15:0] out_phi,
+    output logic                                        out_init,
     output logic        [CFG.p-1:0][         1:0][11:0] out_cos,
     output logic        [CFG.p-1:0][         1:0][11:0] out_sin,
     output osd_sym_t    [      1:0][         1:0]       out_pick_u,
@@ -362,10 +364,14 @@ module osd_cpr_phase
   dprod_t [P-1:0][2-1:0] d2_us_re;
   trig_t  [P-1:0][2-1:0] d2_cos;
   trig_t  [P-1:0][2-1:0] d2_sin;
+  ang_t   [P-1:0][2-1:0] d2_phi;
+  logic                  d2_init;
 
   always_ff @(posedge clk) begin
-    d2_cos <= u3_cos;
-    d2_sin <= u3_sin;
+    d2_cos  <= u3_cos;
+    d2_sin  <= u3_sin;
+    d2_phi  <= u3_phi;
+    d2_init <= u3_init;
     for (int j = 0; j < P; j++) begin
       for (int p = 0; p < 2; p++) begin
         d2_uc_re[j][p] <= dprod_t'(cu[SU3][j][p].re) * dprod_t'(u3_cos[j][p]);
@@ -381,8 +387,10 @@ module osd_cpr_phase
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
-    out_cos <= d2_cos;
-    out_sin <= d2_sin;
+    out_cos  <= d2_cos;
+    out_sin  <= d2_sin;
+    out_phi  <= d2_phi;
+    out_init <= d2_init;
     for (int j = 0; j < P; j++) begin
       for (int p = 0; p < 2; p++) begin
         out_z[j][p].re <= sat_sym((d2_uc_re[j][p] + d2_us_im[j][p] + dprod_t'(512)) >>> 10);
