@@ -54,7 +54,7 @@ RULES = {"count": dict(slip_repair=False), "repair": dict(slip_repair=True)}
 WINDOWS = (32, 48, 64)
 LINEWIDTHS = (0.0, 200e3)
 SNRS = (14.0, 20.0)
-WINDOW_SEEDS = (4101, 4102)
+WINDOW_SEEDS = (4101,)
 WINDOW_SUPERFRAMES = 6
 
 

@@ -106,6 +106,13 @@ int main(int argc, char** argv) {
     }
     top.step(in);
     for (int c = 0; c < nsc; c++) {
+      const DemapOut& o = top.out(c);
+      if (!o.sts_valid) continue;
+      printf("status cycle %ld context %d sf_count %u state %u framed %d slips %u slip_count %u err_flags %u\n",
+             cycle, c, o.sts.sf_count, o.sts.state, o.sts.framed ? 1 : 0, o.sts.slips, o.sts.slip_count,
+             o.sts.err_flags);
+    }
+    for (int c = 0; c < nsc; c++) {
       size_t i = static_cast<size_t>(c);
       if (in.beat[c].valid) beats[i]++;
       int state = top.state(c);
