@@ -114,6 +114,13 @@ def load_case(case_dir, case, nsc, p):
     return subcarriers
 
 
+def load_all(args):
+    """Case, status beats and LLR beats of a check's command line."""
+    subcarriers = load_case(args.case_dir, args.case, args.nsc, args.p)
+    head, llr = read_llr(args.llr, args.p)
+    return subcarriers, read_sts(args.sts), head, llr
+
+
 def sf_end_cycles(sc, p):
     """Stimulus line on which the last symbol of every transmitted superframe arrives."""
     frame = sc["frame"]
