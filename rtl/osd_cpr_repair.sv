@@ -73,7 +73,7 @@ module osd_cpr_repair
     logic [1:0] q;
     q = '0;
     for (int k = 0; k < 2; k++) begin
-      if (in_rng_on[m][k] && (age * P - j <= int'(in_rng_dist[m][k]))) q = q + in_rep_q[m];
+      if (in_rng_on[m][k] && (age * int'(P) - j <= int'(in_rng_dist[m][k]))) q = q + in_rep_q[m];
     end
     return q;
   endfunction
@@ -183,7 +183,7 @@ module osd_cpr_repair
             if (framed) begin
               turn = turn + repair_q(i, j, m);
               for (int k = 0; k < 2; k++) begin
-                if (in_rng_on[m][k] && (i * P - j == int'(in_rng_dist[m][k]))) mark = mark + in_rep_q[m];
+                if (in_rng_on[m][k] && (i * int'(P) - j == int'(in_rng_dist[m][k]))) mark = mark + in_rep_q[m];
               end
             end
             chk_turn[i][j][m] <= turn;

@@ -15,7 +15,8 @@ module tb_osd_cpr;
   localparam int NT = 3;
   localparam int LOGP = $clog2(P);
   localparam int LAT = 24;
-  localparam int WATCHDOG = 400000;
+  localparam int LINE = 32 / P + 1;
+  localparam int WATCHDOG = 1200000;
 
   `include "osd_types.svh"
 
@@ -97,6 +98,9 @@ module tb_osd_cpr;
     int       quad_y[P];
     cplx_t    ref_rot[2][2];
     bit       slip;
+    bit       repaired;
+    bit       swap;
+    longint   seq;
   } expect_t;
 
   typedef struct {
@@ -150,9 +154,19 @@ module tb_osd_cpr;
     int      slip_cnt        [   2];
     int      slip_err        [   2];
     bit      slip_pend       [   2];
+    int      slip_pdir       [   2];
+    bit      ref_ok          [   2];
+    int      ref_phase       [   2];
+    int      ref_log         [   2] [4];
+    int      oct_prev        [   2];
     int      slips;
+    int      repairs;
+    int      counted;
     job_t    jobs            [   $];
     expect_t expq            [   $];
+    expect_t expb            [   $];
+    expect_t dline           [   $];
+    longint  out_seq;
     int      unwrap_checks;
 
     function new();
@@ -185,12 +199,24 @@ module tb_osd_cpr;
       return int'(m);
     endfunction
 
+    // Rule state of section 8.4 that a beat without framed also clears
+    function void restart_rule();
+      for (int m = 0; m < 2; m++) begin
+        slip_cnt[m]  = 0;
+        slip_err[m]  = 0;
+        slip_pend[m] = 0;
+        slip_pdir[m] = 0;
+        ref_ok[m]    = 0;
+        oct_prev[m]  = 0;
+        for (int k = 0; k < 4; k++) ref_log[m][k] = 0;
+      end
+    endfunction
+
     function void reset_slip();
-      for (int p = 0; p < 2; p++) begin
-        slip_acc[p]  = 0;
-        slip_cnt[p]  = 0;
-        slip_err[p]  = 0;
-        slip_pend[p] = 0;
+      restart_rule();
+      for (int m = 0; m < 2; m++) begin
+        slip_acc[m]  = 0;
+        ref_phase[m] = 0;
       end
     endfunction
 
@@ -239,6 +265,7 @@ module tb_osd_cpr;
       u_map.delete();
       in_count = 0;
       line.delete();
+      dline.delete();
       init_pending = 1;
       ft = 0;
       sync_swap = 0;
@@ -510,59 +537,168 @@ module tb_osd_cpr;
       return ((z.re < 0) ? 2 : 0) + ((z.im < 0) ? 1 : 0);
     endfunction
 
+    // Crossing kinds of section 8.4: 0 up1, 1 up3, 2 dn1, 3 dn3
+    static function bit crossed(int k, int prev, int cur);
+      case (k)
+        0: return prev == 0 && cur == 1;
+        1: return prev == 2 && cur == 3;
+        2: return prev == -1 && cur == -2;
+        default: return prev == -3 && cur == -4;
+      endcase
+    endfunction
+
+    static function int known_code(int sym0, int o);
+      if (sym0 < 64) return int'((o == 0) ? osd_frame_pkg::HDR_X[sym0] : osd_frame_pkg::HDR_Y[sym0]);
+      return int'((o == 0) ? osd_frame_pkg::PILOT_X[(sym0-64)/32] : osd_frame_pkg::PILOT_Y[(sym0-64)/32]);
+    endfunction
+
+    static function int turn_code(int t);
+      case (t & 3)
+        0: return 0;
+        1: return 2;
+        2: return 3;
+        default: return 1;
+      endcase
+    endfunction
+
+    // Repair ranges of one reference applied to the held beats and the
+    // entering one, section 8.5
+    function void repair(ref expect_t b, input longint ref_seq, input int rng_a[2][2],
+                         input int rng_s[2][2]);
+      longint sr;
+      sr = ref_seq * P;
+      if (!b.tag.framed) return;
+      for (int j = 0; j < P; j++) begin
+        longint sn;
+        sn = b.seq * P + j;
+        for (int m = 0; m < 2; m++) begin
+          int q;
+          q = 0;
+          for (int k = 0; k < 2; k++) begin
+            if (rng_s[m][k] != 0 && sn >= sr - 32 + rng_a[m][k] && sn <= sr + P - 1) q += rng_s[m][k];
+          end
+          q &= 3;
+          if ((m ^ int'(b.swap)) == 0) b.x[j] = quad_rot(b.x[j], q);
+          else b.y[j] = quad_rot(b.y[j], q);
+          if (m == 0) b.quad_x[j] = turn_code(code_turn(b.quad_x[j]) - q);
+          else b.quad_y[j] = turn_code(code_turn(b.quad_y[j]) - q);
+        end
+      end
+    endfunction
+
     function void step_output(inout job_t jb);
       expect_t e;
       cplx_t   z [P][2];
-      int pick0, sym0, turn[2], step[2], need;
-      bit pilot;
+      int pick0, sym0, turn[2], step[2], need, e_lead[2];
+      int rng_a[2][2], rng_s[2][2];
+      bit is_ref, restart, repaired;
       e.cycle = jb.t + LAT;
       e.tag   = jb.tag;
       for (int j = 0; j < P; j++) begin
         for (int p = 0; p < 2; p++) z[j][p] = rotate(jb.u[j][p], jb.phi[j][p], 0);
       end
 
-      // Pilot slip rule
+      // Reference rule
       sym0 = int'(jb.tag.beat_idx) * P;
-      pilot = jb.tag.framed && (sym0 % 32 == 0) && (sym0 >= 64);
+      is_ref = jb.tag.framed && (sym0 % 32 == 0);
+      restart = !jb.tag.framed || jb.init;
       need = (cfg_slip_pilots == 0) ? 1 : cfg_slip_pilots;
-      step[0] = 0;
-      step[1] = 0;
-      if (pilot) begin
-        for (int o = 0; o < 2; o++) begin
-          int m, err, cnt;
-          cplx_t w;
-          logic [1:0] code;
-          m = o ^ int'(sync_swap);
-          w = quad_rot(z[0][m], (slip_acc[m] + sync_quad[m]) & 3);
-          code = (o == 0) ? osd_frame_pkg::PILOT_X[(sym0 - 64) / 32] : osd_frame_pkg::PILOT_Y[(sym0 - 64) / 32];
-          err = (code_turn(code_of(w)) - code_turn(int'(code))) & 3;
-          if (slip_pend[o]) begin
-            step[o] = (err == 1) ? 1 : 0;
-            slip_cnt[o] = 0;
-            slip_err[o] = 0;
-            slip_pend[o] = 0;
-          end else if (err == 0) begin
-            slip_cnt[o] = 0;
-            slip_err[o] = 0;
-          end else begin
-            cnt = (err == slip_err[o]) ? ((slip_cnt[o] == 15) ? 15 : slip_cnt[o] + 1) : 1;
-            if (cnt >= need) begin
-              step[o] = (err == 3) ? 3 : 1;
-              slip_cnt[o] = 0;
-              slip_err[o] = 0;
-              slip_pend[o] = (err == 2);
-            end else begin
-              slip_cnt[o] = cnt;
-              slip_err[o] = err;
+      repaired = 0;
+      for (int m = 0; m < 2; m++) begin
+        turn[m] = jb.tag.framed ? slip_acc[m] : 0;
+        step[m] = 0;
+        for (int k = 0; k < 2; k++) begin
+          rng_a[m][k] = 0;
+          rng_s[m][k] = 0;
+        end
+      end
+      if (restart) begin
+        restart_rule();
+      end else begin
+        for (int j = 0; j < P; j++) begin
+          int a;
+          a = ((sym0 + j + 31) % 32) + 1;
+          for (int m = 0; m < 2; m++) begin
+            int ev, oc;
+            ev = wrap_signed(jb.phi[j][m] - ref_phase[m], 16);
+            oc = ev >>> 13;
+            if (ref_ok[m]) begin
+              for (int k = 0; k < 4; k++) if (crossed(k, oct_prev[m], oc)) ref_log[m][k] = a;
+            end
+            oct_prev[m] = oc;
+            if (j == 0) e_lead[m] = ev;
+          end
+          if (j == 0 && is_ref) begin
+            for (int m = 0; m < 2; m++) begin
+              int o, err, cnt, dir;
+              cplx_t w;
+              o = m ^ int'(sync_swap);
+              w = quad_rot(z[0][m], (slip_acc[m] + sync_quad[m]) & 3);
+              err = (code_turn(code_of(w)) - code_turn(known_code(sym0, o))) & 3;
+              dir = (!ref_ok[m] || e_lead[m] < 0) ? 1 : 3;
+              if (slip_pend[m]) begin
+                step[m] = (err == slip_pdir[m]) ? slip_pdir[m] : 0;
+                slip_cnt[m] = 0;
+                slip_err[m] = 0;
+                slip_pend[m] = 0;
+                slip_pdir[m] = 0;
+              end else if (err == 0) begin
+                slip_cnt[m] = 0;
+                slip_err[m] = 0;
+              end else if (err == 1 && ref_log[m][2] != 0) begin
+                step[m] = 1;
+                rng_a[m][0] = ref_log[m][2];
+                rng_s[m][0] = 1;
+              end else if (err == 3 && ref_log[m][0] != 0) begin
+                step[m] = 3;
+                rng_a[m][0] = ref_log[m][0];
+                rng_s[m][0] = 3;
+              end else if (err == 2 && dir == 1 && ref_log[m][2] != 0 && ref_log[m][3] != 0) begin
+                step[m] = 2;
+                rng_a[m][0] = ref_log[m][2];
+                rng_a[m][1] = ref_log[m][3];
+                rng_s[m][0] = 1;
+                rng_s[m][1] = 1;
+              end else if (err == 2 && dir == 3 && ref_log[m][0] != 0 && ref_log[m][1] != 0) begin
+                step[m] = 2;
+                rng_a[m][0] = ref_log[m][0];
+                rng_a[m][1] = ref_log[m][1];
+                rng_s[m][0] = 3;
+                rng_s[m][1] = 3;
+              end else begin
+                cnt = (err == slip_err[m]) ? ((slip_cnt[m] == 15) ? 15 : slip_cnt[m] + 1) : 1;
+                if (cnt >= need) begin
+                  step[m] = (err == 2) ? dir : err;
+                  slip_cnt[m] = 0;
+                  slip_err[m] = 0;
+                  slip_pend[m] = (err == 2);
+                  slip_pdir[m] = (err == 2) ? dir : 0;
+                  counted++;
+                end else begin
+                  slip_cnt[m] = cnt;
+                  slip_err[m] = err;
+                end
+              end
+              if (rng_s[m][0] != 0) begin
+                repaired = 1;
+                repairs++;
+                slip_cnt[m] = 0;
+                slip_err[m] = 0;
+              end
+              if (((err - step[m]) & 3) == 0) begin
+                ref_ok[m] = 1;
+                ref_phase[m] = jb.phi[0][m];
+                oct_prev[m] = 0;
+              end
+              for (int k = 0; k < 4; k++) ref_log[m][k] = 0;
+              slip_acc[m] = (slip_acc[m] + step[m]) & 3;
             end
           end
         end
-        slip_acc[0] = (slip_acc[0] + step[int'(sync_swap)]) & 3;
-        slip_acc[1] = (slip_acc[1] + step[1-int'(sync_swap)]) & 3;
       end
-      e.slip = pilot && (step[0] != 0 || step[1] != 0);
+      e.slip = is_ref && !restart && (step[0] != 0 || step[1] != 0);
+      e.repaired = repaired;
       if (e.slip) slips++;
-      for (int p = 0; p < 2; p++) turn[p] = jb.tag.framed ? slip_acc[p] : 0;
 
       for (int j = 0; j < P; j++) begin
         cplx_t o[2];
@@ -593,6 +729,21 @@ module tb_osd_cpr;
       end
       e.ref_rot = jb.ref_rot;
       expq.push_back(e);
+
+      // Delay line: the beat enters in cycle t + 24 and the oldest leaves
+      e.swap = sync_swap;
+      e.seq  = out_seq++;
+      if (repaired) begin
+        foreach (dline[i]) repair(dline[i], e.seq, rng_a, rng_s);
+        repair(e, e.seq, rng_a, rng_s);
+      end
+      dline.push_back(e);
+      if (dline.size() > LINE) begin
+        expect_t b;
+        b = dline.pop_front();
+        b.cycle = jb.t + LAT + 1;
+        expb.push_back(b);
+      end
     endfunction
 
     function void grad(input job_t jb, output longint gre[NT][2][2], output longint gim[NT][2][2]);
@@ -662,6 +813,7 @@ module tb_osd_cpr;
       if (in.clear) begin
         reset();
         while (expq.size() > 0 && expq[expq.size()-1].cycle > c) void'(expq.pop_back());
+        while (expb.size() > 0 && expb[expb.size()-1].cycle > c) void'(expb.pop_back());
       end else if (in.cma_entry) begin
         reset_tracker();
         reset_slip();
@@ -690,6 +842,19 @@ module tb_osd_cpr;
     bit mod16;
     bit pilots_on;
     int seed;
+    int tx_code[SF_SYMBOLS][2];
+
+    // Phase ramps of len symbols from symbol at of the superframe, each with
+    // up to two jumps of a quarter turn, which the estimators cannot see
+    int  ev_at[$];
+    int  ev_len[$];
+    real ev_ramp[$];
+    int  ev_jat[$][2];
+    int  ev_k;
+    int  ev_n;
+    int  ev_j[2];
+    real ev_step;
+    bit  ev_active;
 
     // Symbol-spaced crosstalk, taps d = -1, 0, +1 as xt[d + 1][p][q]
     bit xt_on;
@@ -732,10 +897,10 @@ module tb_osd_cpr;
         tr[p] = level();
         ti[p] = level();
       end
-      if (pilots_on && n >= 64 && n < SF_SYMBOLS && n % 32 == 0) begin
+      if (pilots_on && n < SF_SYMBOLS && n % 32 == 0) begin
         logic [1:0] code[2];
-        code[0] = osd_frame_pkg::PILOT_X[(n-64)/32];
-        code[1] = osd_frame_pkg::PILOT_Y[(n-64)/32];
+        code[0] = 2'(cpr_model::known_code(n, 0));
+        code[1] = 2'(cpr_model::known_code(n, 1));
         for (int p = 0; p < 2; p++) begin
           tr[p] = code[p][1] ? -384.0 : 384.0;
           ti[p] = code[p][0] ? -384.0 : 384.0;
@@ -747,6 +912,7 @@ module tb_osd_cpr;
       real tr[2], ti[2], mr[2], mi[2], c, s;
       if (!xt_on) begin
         transmit(n, tr, ti);
+        for (int p = 0; p < 2; p++) tx_code[n%SF_SYMBOLS][p] = ((tr[p] < 0.0) ? 2 : 0) + ((ti[p] < 0.0) ? 1 : 0);
       end else begin
         real nr[2], ni[2];
         if (!xt_primed) begin
@@ -786,6 +952,25 @@ module tb_osd_cpr;
       mr[1] = $sin(mix) * tr[0] + $cos(mix) * tr[1];
       mi[1] = $sin(mix) * ti[0] + $cos(mix) * ti[1];
       phase += 2.0 * 3.14159265358979 * freq + pn_sigma * gauss();
+      if (!ev_active && ev_at.size() > 0 && n == ev_at[0]) begin
+        ev_active = 1'b1;
+        ev_k      = 0;
+        ev_n      = ev_len[0];
+        ev_step   = ev_ramp[0] / real'(ev_len[0]);
+        ev_j      = ev_jat[0];
+        void'(ev_at.pop_front());
+        void'(ev_len.pop_front());
+        void'(ev_ramp.pop_front());
+        void'(ev_jat.pop_front());
+      end
+      if (ev_active) begin
+        phase += ev_step;
+        for (int i = 0; i < 2; i++) begin
+          if (ev_k == ev_j[i]) phase += (ev_step < 0.0) ? 3.14159265358979 / 2.0 : -3.14159265358979 / 2.0;
+        end
+        ev_k++;
+        if (ev_k == ev_n) ev_active = 1'b0;
+      end
       c = $cos(phase);
       s = $sin(phase);
       x.re = cpr_model::sat(longint'($rtoi($floor(mr[0] * c - mi[0] * s + noise * gauss() + 0.5))),
@@ -816,6 +1001,10 @@ module tb_osd_cpr;
   bit        framed;
   bit        epoch;
   int        dut_slips;
+  int        dut_repairs;
+  bit        truth_on;
+  int        truth_seen;
+  int        truth_err;
   int        slips_start;
   int        slips_half;
   int        slips_full;
@@ -901,82 +1090,124 @@ module tb_osd_cpr;
     end
   endfunction
 
+  // Output quadrants against the transmitted symbols, valid with the
+  // quadrant offsets and the swap at zero
+  function automatic void check_truth();
+    if (!truth_on || !cpr_beat.tag.framed) return;
+    for (int j = 0; j < P; j++) begin
+      int n;
+      n = int'(cpr_beat.tag.beat_idx) * P + j;
+      truth_seen += 2;
+      if ({cpr_beat.x[j].re[SYM_W-1], cpr_beat.x[j].im[SYM_W-1]} != 2'(chan.tx_code[n][0])) truth_err++;
+      if ({cpr_beat.y[j].re[SYM_W-1], cpr_beat.y[j].im[SYM_W-1]} != 2'(chan.tx_code[n][1])) truth_err++;
+    end
+  endfunction
+
   // Compare the DUT outputs of this cycle with the model
   function automatic void check_outputs();
     if (ft_word !== NCO_W'(model.ft))
       fail($sformatf("ft_word %0d, expected %0d", ft_word, model.ft));
     ft_checks++;
+    check_refs();
+    check_beat();
+  endfunction
+
+  function automatic void check_refs();
+    expect_t e;
     if (model.expq.size() > 0 && model.expq[0].cycle < cycle)
       fail($sformatf(
-           "missing output of beat %0d due in cycle %0d",
+           "missing references of beat %0d due in cycle %0d",
            model.expq[0].tag.beat_idx,
            model.expq[0].cycle
            ));
     while (model.expq.size() > 0 && model.expq[0].cycle < cycle) void'(model.expq.pop_front());
-    if (cpr_beat.valid !== dd_ref.valid) fail("cpr_beat and dd_ref valids differ");
-    if (cpr_beat.valid === 1'b1) begin
-      expect_t e;
-      if (model.expq.size() == 0 || model.expq[0].cycle != cycle) begin
-        fail($sformatf("unexpected output beat %0d", cpr_beat.tag.beat_idx));
-        return;
-      end
-      e = model.expq.pop_front();
-      beats_out++;
-      for (int j = 0; j < P; j++) begin
-        accumulate_evm(int'(cpr_beat.x[j].re), int'(cpr_beat.x[j].im), j);
-        accumulate_evm(int'(cpr_beat.y[j].re), int'(cpr_beat.y[j].im), j);
-      end
-      if (cpr_beat.tag !== e.tag) fail("cpr_beat tag");
-      if (dd_ref.tag !== e.tag) fail("dd_ref tag");
-      if (cpr_beat.slip !== e.slip)
-        fail($sformatf("beat %0d slip %0d, expected %0d", e.tag.beat_idx, cpr_beat.slip, e.slip));
-      if (cpr_beat.slip === 1'b1) dut_slips++;
-      if (cpr_beat.tag.framed && pilot_check_on) begin
-        int sym0;
-        sym0 = int'(cpr_beat.tag.beat_idx) * P;
-        if (sym0 % 32 == 0 && sym0 >= 64) begin
-          pilots_seen += 2;
-          if ({cpr_beat.x[0].re[SYM_W-1], cpr_beat.x[0].im[SYM_W-1]} == osd_frame_pkg::PILOT_X[(sym0 - 64) / 32])
-            pilots_match++;
-          if ({cpr_beat.y[0].re[SYM_W-1], cpr_beat.y[0].im[SYM_W-1]} == osd_frame_pkg::PILOT_Y[(sym0 - 64) / 32])
-            pilots_match++;
-        end
-      end
-      for (int j = 0; j < P; j++) begin
-        if (cpr_beat.x[j].re !== SYM_W'(e.x[j].re) || cpr_beat.x[j].im !== SYM_W'(e.x[j].im)
-            || cpr_beat.y[j].re !== SYM_W'(e.y[j].re) || cpr_beat.y[j].im !== SYM_W'(e.y[j].im))
+    if (dd_ref.valid !== 1'b1) return;
+    if (model.expq.size() == 0 || model.expq[0].cycle != cycle) begin
+      fail($sformatf("unexpected references of beat %0d", dd_ref.tag.beat_idx));
+      return;
+    end
+    e = model.expq.pop_front();
+    if (dd_ref.tag !== e.tag) fail("dd_ref tag");
+    for (int i = 0; i < 2; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (dd_ref.ref_rot[i][p].re !== SYM_W'(e.ref_rot[i][p].re)
+            || dd_ref.ref_rot[i][p].im !== SYM_W'(e.ref_rot[i][p].im))
           fail($sformatf(
-               "beat %0d lane %0d: x (%0d,%0d) y (%0d,%0d), expected x (%0d,%0d) y (%0d,%0d)",
+               "beat %0d ref pick %0d pol %0d: (%0d,%0d), expected (%0d,%0d)",
                e.tag.beat_idx,
-               j,
-               int'(cpr_beat.x[j].re),
-               int'(cpr_beat.x[j].im),
-               int'(cpr_beat.y[j].re),
-               int'(cpr_beat.y[j].im),
-               e.x[j].re,
-               e.x[j].im,
-               e.y[j].re,
-               e.y[j].im
+               i,
+               p,
+               int'(dd_ref.ref_rot[i][p].re),
+               int'(dd_ref.ref_rot[i][p].im),
+               e.ref_rot[i][p].re,
+               e.ref_rot[i][p].im
                ));
-        if (cpr_beat.quad_x[j] !== 2'(e.quad_x[j]) || cpr_beat.quad_y[j] !== 2'(e.quad_y[j]))
-          fail($sformatf("beat %0d lane %0d quadrant", e.tag.beat_idx, j));
       end
-      for (int i = 0; i < 2; i++) begin
-        for (int p = 0; p < 2; p++) begin
-          if (dd_ref.ref_rot[i][p].re !== SYM_W'(e.ref_rot[i][p].re)
-              || dd_ref.ref_rot[i][p].im !== SYM_W'(e.ref_rot[i][p].im))
-            fail($sformatf(
-                 "beat %0d ref pick %0d pol %0d: (%0d,%0d), expected (%0d,%0d)",
-                 e.tag.beat_idx,
-                 i,
-                 p,
-                 int'(dd_ref.ref_rot[i][p].re),
-                 int'(dd_ref.ref_rot[i][p].im),
-                 e.ref_rot[i][p].re,
-                 e.ref_rot[i][p].im
-                 ));
-        end
+    end
+  endfunction
+
+  function automatic void check_beat();
+    expect_t e;
+    if (model.expb.size() > 0 && model.expb[0].cycle < cycle)
+      fail($sformatf(
+           "missing output of beat %0d due in cycle %0d",
+           model.expb[0].tag.beat_idx,
+           model.expb[0].cycle
+           ));
+    while (model.expb.size() > 0 && model.expb[0].cycle < cycle) void'(model.expb.pop_front());
+    if (cpr_beat.valid !== 1'b1) return;
+    if (model.expb.size() == 0 || model.expb[0].cycle != cycle) begin
+      fail($sformatf("unexpected output beat %0d", cpr_beat.tag.beat_idx));
+      return;
+    end
+    e = model.expb.pop_front();
+    beats_out++;
+    for (int j = 0; j < P; j++) begin
+      accumulate_evm(int'(cpr_beat.x[j].re), int'(cpr_beat.x[j].im), j);
+      accumulate_evm(int'(cpr_beat.y[j].re), int'(cpr_beat.y[j].im), j);
+    end
+    check_truth();
+    if (cpr_beat.tag !== e.tag) fail("cpr_beat tag");
+    if (cpr_beat.slip !== e.slip || cpr_beat.slip_repaired !== e.repaired)
+      fail($sformatf(
+           "beat %0d slip %0d repaired %0d, expected %0d %0d",
+           e.tag.beat_idx,
+           cpr_beat.slip,
+           cpr_beat.slip_repaired,
+           e.slip,
+           e.repaired
+           ));
+    if (cpr_beat.slip === 1'b1) dut_slips++;
+    if (cpr_beat.slip_repaired === 1'b1) dut_repairs++;
+    if (cpr_beat.tag.framed && pilot_check_on) begin
+      int sym0;
+      sym0 = int'(cpr_beat.tag.beat_idx) * P;
+      if (sym0 % 32 == 0) begin
+        pilots_seen += 2;
+        if ({cpr_beat.x[0].re[SYM_W-1], cpr_beat.x[0].im[SYM_W-1]} == 2'(cpr_model::known_code(sym0, 0)))
+          pilots_match++;
+        if ({cpr_beat.y[0].re[SYM_W-1], cpr_beat.y[0].im[SYM_W-1]} == 2'(cpr_model::known_code(sym0, 1)))
+          pilots_match++;
       end
+    end
+    for (int j = 0; j < P; j++) begin
+      if (cpr_beat.x[j].re !== SYM_W'(e.x[j].re) || cpr_beat.x[j].im !== SYM_W'(e.x[j].im)
+          || cpr_beat.y[j].re !== SYM_W'(e.y[j].re) || cpr_beat.y[j].im !== SYM_W'(e.y[j].im))
+        fail($sformatf(
+             "beat %0d lane %0d: x (%0d,%0d) y (%0d,%0d), expected x (%0d,%0d) y (%0d,%0d)",
+             e.tag.beat_idx,
+             j,
+             int'(cpr_beat.x[j].re),
+             int'(cpr_beat.x[j].im),
+             int'(cpr_beat.y[j].re),
+             int'(cpr_beat.y[j].im),
+             e.x[j].re,
+             e.x[j].im,
+             e.y[j].re,
+             e.y[j].im
+             ));
+      if (cpr_beat.quad_x[j] !== 2'(e.quad_x[j]) || cpr_beat.quad_y[j] !== 2'(e.quad_y[j]))
+        fail($sformatf("beat %0d lane %0d quadrant", e.tag.beat_idx, j));
     end
   endfunction
 
@@ -1045,7 +1276,7 @@ module tb_osd_cpr;
           lane_ref[j] = 0.0;
         end
       end
-      if ($urandom_range(0, 999) < 3) begin
+      if ($urandom_range(0, 999) < 3 || beat_idx == gap_beat) begin
         int len;
         len = $urandom_range(20, 60);
         long_gaps++;
@@ -1126,6 +1357,211 @@ module tb_osd_cpr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Slip repair cases
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int sym0;
+    int m;
+    int a0;
+    int a1;
+    int step;
+  } repair_t;
+
+  repair_t reps[$];
+  int      counted_steps;
+  int      gap_beat;
+
+  // The rule as the DUT decides it, for the coverage of each case
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.r_rule && truth_on && $test$plusargs("cpr_debug"))
+      $display("  [%0d] reference %0d err %0d %0d step %0d %0d log x %p y %p", cycle,
+               int'(u_dut.u_out.r_sym0), u_dut.u_out.s_err[0], u_dut.u_out.s_err[1],
+               u_dut.u_out.s_step[0], u_dut.u_out.s_step[1], u_dut.u_out.slip_log[0],
+               u_dut.u_out.slip_log[1]);
+    if (rst_n && u_dut.u_out.r_rule) begin
+      for (int m = 0; m < 2; m++) begin
+        if (u_dut.u_out.s_rep[m]) begin
+          repair_t r;
+          r.sym0 = int'(u_dut.u_out.r_sym0);
+          r.m    = m;
+          r.a0   = 32 - int'(u_dut.u_out.s_rng_dist[m][0]);
+          r.a1   = u_dut.u_out.s_rng_on[m][1] ? 32 - int'(u_dut.u_out.s_rng_dist[m][1]) : 0;
+          r.step = int'(u_dut.u_out.s_step[m]);
+          reps.push_back(r);
+        end else if (u_dut.u_out.s_step[m] != 2'd0) begin
+          counted_steps++;
+        end
+      end
+    end
+  end
+
+  // Position of the reference a number of periods ahead of the next beat
+  function automatic int ref_ahead(int periods);
+    return (((beat_idx * P) / 32 + periods) * 32) % SF_SYMBOLS;
+  endfunction
+
+  // Slip of the estimate with the data nearly unchanged: the carrier ramps
+  // by a quarter turn per slip and jumps back by a quarter turn two symbols
+  // after the ramp passes each odd multiple of pi/4, a jump the estimators
+  // cannot see. The estimate follows the ramp, so it slips where its error
+  // passes pi/4 and 3pi/4, and the symbols from there need the repair. The
+  // two symbols before each jump are turned by the repair although their
+  // carrier had not yet moved, and the jump waits for them because at pi/4
+  // itself the estimate could take either branch.
+  function automatic void slip(int at, int len, int quarters);
+    int jat[2];
+    chan.ev_at.push_back((at + SF_SYMBOLS) % SF_SYMBOLS);
+    chan.ev_len.push_back(len);
+    chan.ev_ramp.push_back(real'(quarters) * 3.14159265358979 / 2.0);
+    jat[0] = (len / ((quarters < 0) ? -quarters : quarters)) / 2 + 2;
+    jat[1] = ((quarters == 2 || quarters == -2) ? (3 * len) / 4 + 2 : -1);
+    chan.ev_jat.push_back(jat);
+  endfunction
+
+  // Runs until the beat of reference r and the delay line behind it are out
+  task automatic run_past(int r);
+    int span;
+    span = (r - beat_idx * P + SF_SYMBOLS) % SF_SYMBOLS;
+    run_beats(span / P + LOOK + LINE + 40);
+  endtask
+
+  // Checks the repairs of reference r against the expected crossing offsets
+  // and counts the output quadrant errors of the case
+  task automatic check_case(string name, int r, int want_step, int a_lo, int a_hi, int max_err);
+    int found;
+    found = 0;
+    foreach (reps[i]) begin
+      $display("  %s: reference %0d pol %0d step %0d from offsets %0d and %0d", name, reps[i].sym0,
+               reps[i].m, reps[i].step, reps[i].a0, reps[i].a1);
+      if (reps[i].sym0 == r && reps[i].step == want_step && reps[i].a0 >= a_lo && reps[i].a0 <= a_hi)
+        found++;
+    end
+    $display("  %s: %0d quadrant errors in %0d symbols, %0d counted steps", name, truth_err,
+             truth_seen, counted_steps);
+    if (found < 2) fail($sformatf("%s: no repair of both polarizations at reference %0d", name, r));
+    if (truth_err > max_err) fail($sformatf("%s: %0d quadrant errors", name, truth_err));
+    if (counted_steps != 0) fail($sformatf("%s: counted correction", name));
+  endtask
+
+  task automatic case_start();
+    reps.delete();
+    counted_steps = 0;
+    truth_err = 0;
+    truth_seen = 0;
+  endtask
+
+  task automatic phase_repair();
+    int r;
+    gap_prob = 8;
+    set_cfg(1'b1, 8, 8, 7, 3);
+    chan.freq = 0.0;
+    chan.pn_sigma = 0.0005;
+    chan.noise = 6.0;
+    chan.phase = 2.0 * 3.14159265358979 + 0.05;
+    cur.sync_valid = 1'b1;
+    cur.swap = 1'b0;
+    cur.quad_x = 0;
+    cur.quad_y = 0;
+    cur.state = LOCK_TRACK;
+    framed = 1;
+    drive_cycle(1'b1);
+    run_beats(1200 / P + 200);
+    truth_on = 1'b1;
+
+    // Slip in the middle of a period
+    case_start();
+    r = ref_ahead(3);
+    slip(r - 24, 16, -1);
+    run_past(r);
+    check_case("mid-period", r, 1, 10, 22, 16);
+
+    // Error past pi/4 just before the reference
+    case_start();
+    r = ref_ahead(3);
+    slip(r - 10, 16, -1);
+    run_past(r);
+    check_case("before the reference", r, 1, 26, 32, 16);
+
+    // Slip in the reference's own beat or the beat after it, upward
+    case_start();
+    r = ref_ahead(4);
+    slip(r - 32 + P - 8, 16, 1);
+    run_past(r);
+    check_case("reference beat", r, 3, 1, 2 * P - 1, 16);
+
+    // Long gap at the slip, inside the phase-search window and the delay line
+    case_start();
+    r = ref_ahead(3);
+    gap_beat = (r - 16) / P;
+    slip(r - 24, 16, -1);
+    run_past(r);
+    gap_beat = -1;
+    check_case("gap", r, 1, 10, 22, 16);
+
+    // Two slips in one period, confirmed as a pi error with both crossings
+    case_start();
+    r = ref_ahead(3);
+    slip(r - 32, 12, -1);
+    slip(r - 14, 20, -1);
+    run_past(r);
+    check_case("two slips", r, 2, 1, 12, 16);
+
+    // Pi error of each sign
+    case_start();
+    r = ref_ahead(3);
+    slip(r - 28, 32, -2);
+    run_past(r);
+    check_case("pi down", r, 2, 6, 18, 16);
+    case_start();
+    r = ref_ahead(3);
+    slip(r - 28, 32, 2);
+    run_past(r);
+    check_case("pi up", r, 2, 6, 18, 16);
+
+    // Last symbols of the superframe, confirmed by header symbol 0, with the
+    // modulation changed at the boundary while the delay line is full
+    case_start();
+    slip(SF_SYMBOLS - 20, 16, -1);
+    while (beat_idx != 0) run_beats(1);
+    set_cfg(1'b0, 8, 8, 7, 3);
+    run_past(0);
+    check_case("superframe end", 0, 1, 14, 26, 16);
+    set_cfg(1'b1, 8, 8, 7, 3);
+
+    // Slip on a reference: crossings about the reference symbol
+    case_start();
+    for (int k = 0; k < 5; k++) begin
+      r = ref_ahead(3);
+      slip(r - 10 + k, 16, -1);
+      run_past(r);
+    end
+    begin
+      int hits;
+      hits = 0;
+      foreach (reps[i]) begin
+        $display("  on the reference: reference %0d pol %0d step %0d from offset %0d", reps[i].sym0,
+                 reps[i].m, reps[i].step, reps[i].a0);
+        if (reps[i].a0 == 32) hits++;
+      end
+      $display("  on the reference: %0d quadrant errors in %0d symbols", truth_err, truth_seen);
+      if (hits == 0) fail("no slip on a reference symbol");
+      if (reps.size() != 10 || counted_steps != 0) fail("slips about the reference not all repaired");
+    end
+
+    // Carrier jump of a quarter turn: no crossing, the counted rule corrects
+    // after slip_pilots references and nothing is repaired
+    case_start();
+    truth_on = 1'b0;
+    r = ref_ahead(2);
+    chan.phase += 3.14159265358979 / 2.0;
+    run_past((r + 96) % SF_SYMBOLS);
+    $display("  fallback: %0d counted steps, %0d repairs", counted_steps, reps.size());
+    if (counted_steps != 2 || reps.size() != 0) fail("carrier jump not corrected by the counted rule");
+    chan.pn_sigma = 0.004;
+    chan.noise = 12.0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   initial begin
@@ -1152,6 +1588,9 @@ module tb_osd_cpr;
     gap_prob = 8;
     beat_idx = 0;
     dut_slips = 0;
+    dut_repairs = 0;
+    gap_beat = -1;
+    truth_on = 0;
     pilot_check_on = 0;
     pilots_seen = 0;
     pilots_match = 0;
@@ -1247,6 +1686,7 @@ module tb_osd_cpr;
     rst_n = 1'b0;
     model.reset();
     model.expq.delete();
+    model.expb.delete();
     eq_beat.valid = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1308,6 +1748,7 @@ module tb_osd_cpr;
     rst_n = 1'b0;
     model.reset();
     model.expq.delete();
+    model.expb.delete();
     eq_beat.valid = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1317,6 +1758,10 @@ module tb_osd_cpr;
     if (beat_idx == 0) beat_idx = 1;
     gap_prob = 0;
     run_beats(300);
+
+    // Look-ahead repair, 16QAM with the carrier near the estimator's wrap
+    $display("phase 11: slip repair");
+    phase_repair();
 
     repeat (LAT + 30) drive_cycle(1'b0);
 
