@@ -99,6 +99,7 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
   acc.ee &= (1ull << 40) - 1;
   acc.es &= (1ull << 20) - 1;
   if (count_frame && in.slip && acc.slips < 255) acc.slips++;
+  if (count_frame && in.slip_repaired && acc.repaired < 31) acc.repaired++;
   acc.framed = in.tag.framed;
   acc.mod16 = mod16;
   acc.hdr_thresh = e.cfg.hdr_thresh;
@@ -155,7 +156,7 @@ StatusRecord Demap::status(bool cut, const Acc& snap, const DemapIn& in) {
   r.snr = snr_db(snap.ee, snap.es);
   r.slip_count = slip_count_;
   r.slips = snap.slips;
-  r.err_flags = uint32_t(err_buf_) | (uint32_t(err_wd_) << 1) | (uint32_t(snap.sat) << 2);
+  r.err_flags = uint32_t(err_buf_) | (uint32_t(err_wd_) << 1) | (uint32_t(snap.sat) << 2) | (snap.repaired << 3);
   r.lock_count = in.lock_count;
   r.lol_count = in.lol_count;
   return r;

@@ -75,6 +75,7 @@ class Demap {
     uint64_t es = 0;
     uint32_t hdr = 0;
     uint32_t slips = 0;
+    uint32_t repaired = 0;
     bool sat = false;
     bool framed = false;
     bool mod16 = false;
