@@ -2,6 +2,7 @@ rtl/osd_pkg.sv
 rtl/osd_frame_pkg.sv
 rtl/osd_sincos_pkg.sv
 rtl/osd_cpr_trig_pkg.sv
+rtl/osd_cpr_pkg.sv
 rtl/osd_demap_log_pkg.sv
 rtl/osd_acq_twiddle_pkg.sv
 rtl/osd_acq_pkg.sv

@@ -4,6 +4,7 @@
 
 module osd_cpr_out
   import osd_pkg::*;
+  import osd_cpr_pkg::*;
   import osd_frame_pkg::HDR_X;
   import osd_frame_pkg::HDR_Y;
   import osd_frame_pkg::PILOT_X;
@@ -101,22 +102,6 @@ module osd_cpr_out
     return v[SYM_W-1:0];
   endfunction
 
-  function automatic logic signed [SYM_W-1:0] neg_sym(input logic signed [SYM_W-1:0] v);
-    if (v == {1'b1, {(SYM_W - 1) {1'b0}}}) return {1'b0, {(SYM_W - 1) {1'b1}}};
-    return -v;
-  endfunction
-
-  function automatic osd_sym_t quad_rot(input osd_sym_t z, input logic [1:0] q);
-    osd_sym_t r;
-    unique case (q)
-      2'd0: r = z;
-      2'd1: r = '{re: z.im, im: neg_sym(z.re)};
-      2'd2: r = '{re: neg_sym(z.re), im: neg_sym(z.im)};
-      default: r = '{re: neg_sym(z.im), im: z.re};
-    endcase
-    return r;
-  endfunction
-
   function automatic logic signed [SYM_W-1:0] decide(input sym_v_t a, input logic mod16);
     if (!mod16) return a[SYM_W-1] ? -sym_v_t'(384) : sym_v_t'(384);
     if (a >= sym_v_t'(256)) return sym_v_t'(384);
@@ -183,7 +168,6 @@ module osd_cpr_out
   // Reference symbols
   // ---------------------------------------------------------------------------
   localparam int unsigned SYM0_W = BEAT_IDX_W + 3;
-  localparam logic [1:0] CODE_TO_TURN[4] = '{2'd0, 2'd3, 2'd1, 2'd2};
 
   logic                   r_valid;
   logic                   r_framed;
@@ -292,6 +276,10 @@ module osd_cpr_out
       osd_sym_t w;
       ofs_t [NKIND-1:0] period;
       logic [1:0] dir;
+      logic [1:0] towards;
+      ofs_t first;
+      ofs_t second;
+      logic confirmed;
       logic [3:0] count;
       o = 1'(m) ^ sync_swap;
       w = quad_rot(in_z[0][m], slip_acc[m] + sync_quad[m]);
@@ -303,6 +291,12 @@ module osd_cpr_out
       for (int k = 0; k < NKIND; k++) begin
         if (e_cross_held[0][m][k]) period[k] = ofs_t'(PERIOD);
       end
+
+      // crossings in the direction of the error
+      towards   = (s_err[m] == 2'd1 || (s_err[m] == 2'd2 && dir == 2'd1)) ? 2'd1 : 2'd3;
+      first     = (towards == 2'd1) ? period[KIND_DN1] : period[KIND_UP1];
+      second    = (towards == 2'd1) ? period[KIND_DN3] : period[KIND_UP3];
+      confirmed = (first != '0) && ((s_err[m] != 2'd2) || (second != '0));
 
       s_step[m]     = '0;
       s_rep[m]      = 1'b0;
@@ -318,32 +312,12 @@ module osd_cpr_out
         s_step[m] = (s_err[m] == slip_pdir[m]) ? slip_pdir[m] : 2'd0;
       end else if (s_err[m] == 2'd0) begin
         s_step[m] = '0;
-      end else if (s_err[m] == 2'd1 && period[KIND_DN1] != '0) begin
-        s_step[m]        = 2'd1;
-        s_rep[m]         = 1'b1;
-        s_rep_q[m]       = 2'd1;
-        s_rng_on[m][0]   = 1'b1;
-        s_rng_dist[m][0] = dist_t'(ofs_t'(PERIOD) - period[KIND_DN1]);
-      end else if (s_err[m] == 2'd3 && period[KIND_UP1] != '0) begin
-        s_step[m]        = 2'd3;
-        s_rep[m]         = 1'b1;
-        s_rep_q[m]       = 2'd3;
-        s_rng_on[m][0]   = 1'b1;
-        s_rng_dist[m][0] = dist_t'(ofs_t'(PERIOD) - period[KIND_UP1]);
-      end else if (s_err[m] == 2'd2 && dir == 2'd1 && period[KIND_DN1] != '0
-                   && period[KIND_DN3] != '0) begin
-        s_step[m]     = 2'd2;
+      end else if (confirmed) begin
+        s_step[m]     = s_err[m];
         s_rep[m]      = 1'b1;
-        s_rep_q[m]    = 2'd1;
-        s_rng_on[m]   = 2'b11;
-        s_rng_dist[m] = {dist_t'(ofs_t'(PERIOD) - period[KIND_DN3]), dist_t'(ofs_t'(PERIOD) - period[KIND_DN1])};
-      end else if (s_err[m] == 2'd2 && dir == 2'd3 && period[KIND_UP1] != '0
-                   && period[KIND_UP3] != '0) begin
-        s_step[m]     = 2'd2;
-        s_rep[m]      = 1'b1;
-        s_rep_q[m]    = 2'd3;
-        s_rng_on[m]   = 2'b11;
-        s_rng_dist[m] = {dist_t'(ofs_t'(PERIOD) - period[KIND_UP3]), dist_t'(ofs_t'(PERIOD) - period[KIND_UP1])};
+        s_rep_q[m]    = towards;
+        s_rng_on[m]   = {s_err[m] == 2'd2, 1'b1};
+        s_rng_dist[m] = {dist_t'(ofs_t'(PERIOD) - second), dist_t'(ofs_t'(PERIOD) - first)};
       end else begin
         count = (s_err[m] == slip_err[m]) ? ((slip_cnt[m] == 4'd15) ? 4'd15 : slip_cnt[m] + 4'd1)
                                           : 4'd1;

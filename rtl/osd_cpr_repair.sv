@@ -4,6 +4,7 @@
 
 module osd_cpr_repair
   import osd_pkg::*;
+  import osd_cpr_pkg::*;
 #(
     parameter osd_cfg_t CFG        = OSD_CFG_DEFAULT,
     parameter type      cpr_beat_t = logic
@@ -36,9 +37,6 @@ module osd_cpr_repair
   localparam int unsigned K = 1;
   localparam int unsigned DEPTH = 32 / P + K;
 
-  localparam logic [1:0] CODE_TO_TURN[4] = '{2'd0, 2'd3, 2'd1, 2'd2};
-  localparam logic [1:0] TURN_TO_CODE[4] = '{2'd0, 2'd2, 2'd3, 2'd1};
-
   typedef struct packed {
     logic      swap;
     cpr_beat_t beat;
@@ -47,26 +45,6 @@ module osd_cpr_repair
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic logic signed [SYM_W-1:0] neg_sym(input logic signed [SYM_W-1:0] v);
-    if (v == {1'b1, {(SYM_W - 1) {1'b0}}}) return {1'b0, {(SYM_W - 1) {1'b1}}};
-    return -v;
-  endfunction
-
-  function automatic osd_sym_t quad_rot(input osd_sym_t z, input logic [1:0] q);
-    osd_sym_t r;
-    unique case (q)
-      2'd0: r = z;
-      2'd1: r = '{re: z.im, im: neg_sym(z.re)};
-      2'd2: r = '{re: neg_sym(z.re), im: neg_sym(z.im)};
-      default: r = '{re: neg_sym(z.im), im: z.re};
-    endcase
-    return r;
-  endfunction
-
-  function automatic logic [1:0] code_rot(input logic [1:0] code, input logic [1:0] q);
-    return TURN_TO_CODE[CODE_TO_TURN[code]-q];
-  endfunction
-
   // Quarter turns of lane j in the beat of the given age, 0 for the entering
   // beat, from the repair ranges of MIMO polarization m.
   function automatic logic [1:0] repair_q(input int age, input int j, input int m);
