@@ -391,14 +391,18 @@ LLR stream. ``sts_tlast`` is high on every status beat.
      - payload SNR of the superframe, dB Q8.8
    * - 63:48
      - ``slip_count``
-     - pilot slip corrections since the context left OFF, saturating
+     - slip corrections since the context left OFF, saturating
    * - 71:64
      - ``slips``
-     - pilot slip corrections in the superframe
-   * - 79:72
-     - ``err_flags``
+     - slip corrections in the superframe, saturating at 255
+   * - 74:72
+     - ``err_flags[2:0]``
      - bit 0 elastic buffer error, bit 1 watchdog expired, bit 2 an LLR
        saturated, in the superframe
+   * - 79:75
+     - ``err_flags[7:3]``
+     - repaired slip corrections in the superframe (``slips_repaired``),
+       saturating at 31
    * - 95:80
      - ``lock_count``
      - entries to TRACK, saturating
@@ -618,10 +622,23 @@ other contexts.
      - ``TR_LAT`` = 12
    * - ``osd_mimo`` input to output
      - ``MIMO_LAT`` = 8
-   * - ``osd_cpr`` beat ``b + L`` input to beat ``b`` output
+   * - ``osd_cpr`` beat ``b + L`` input to the references of beat ``b``
+       (``dd_ref``)
      - ``CPR_LAT`` = 24, with ``L = ceil(15 / P)`` lookahead beats
+   * - ``osd_cpr`` beat ``b + L + D`` input to output beat ``b``
+       (``cpr_beat``)
+     - ``CPR_LAT + 1`` = 25, with ``D = 32 / P + 1`` delay-line beats
    * - ``osd_demap`` input to LLR beat
      - ``DEMAP_LAT`` = 8
+
+The LLR beat of lane beat ``b`` therefore needs ``L + D`` later beats (7,
+13 and 25 at ``P`` of 8, 4 and 2) to have entered ``osd_cpr``, and it leaves
+``TR_LAT + MIMO_LAT + CPR_LAT + 1 + DEMAP_LAT`` = 53 cycles after the input
+beat that completes them. The TLAST beat of a superframe and its status
+record follow the same rule, so they wait for the first ``L + D`` beats of
+the next superframe. Beats held in the lane when the input stops leave only
+when beats arrive again, and a beat that then finds no open superframe is
+not sent (``osd_demap`` unit document, section 7).
 
 14 Meetings on one resource
 ===========================

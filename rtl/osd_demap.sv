@@ -55,6 +55,7 @@ module osd_demap
   localparam int unsigned SYM_E_W = 2 * SYM_W - 1;
   localparam int unsigned PAIR_E_W = SYM_E_W + 2;
   localparam int unsigned BEAT_E_W = SYM_E_W + 5;
+  localparam int unsigned REPAIRS_W = 5;
   localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned HDR_CNT_W = 8;
 
@@ -76,6 +77,7 @@ module osd_demap
     logic         track;
     logic         framed;
     logic         slip;
+    logic         repaired;
     logic         win;
     logic         win_first;
     logic         win_last;
@@ -191,6 +193,7 @@ module osd_demap
     meta_in.track     = cpr_beat.tag.track;
     meta_in.framed    = cpr_beat.tag.framed;
     meta_in.slip      = cpr_beat.slip;
+    meta_in.repaired  = cpr_beat.slip_repaired;
     meta_in.win       = in_win;
     meta_in.win_first = in_win && win_fresh_q;
     meta_in.win_last  = in_win && (32'(win_count_next) >= WIN_SYMBOLS);
@@ -382,6 +385,7 @@ module osd_demap
   logic  [    SNR_W-1:0] win_es_db;
   logic  [HDR_CNT_W-1:0] hdr_s7;
   logic  [          7:0] slips_s7;
+  logic  [REPAIRS_W-1:0] repairs_s7;
   logic                  sat_s7;
   logic                  framed_s7;
   logic                  mod16_s7;
@@ -405,6 +409,7 @@ module osd_demap
       .sof       (m5.sof),
       .framed    (m5.framed),
       .slip      (m5.slip),
+      .repaired  (m5.repaired),
       .win       (m5.win),
       .win_first (m5.win_first),
       .mod16     (m5.cfg.mod16),
@@ -420,6 +425,7 @@ module osd_demap
       .win_es_db (win_es_db),
       .hdr       (hdr_s7),
       .slips     (slips_s7),
+      .repairs   (repairs_s7),
       .sat_any   (sat_s7),
       .sf_framed (framed_s7),
       .sf_mod16  (mod16_s7),
@@ -528,6 +534,7 @@ module osd_demap
   logic                 cut8_q;
   logic [HDR_CNT_W-1:0] hdr8_q;
   logic [          7:0] slips8_q;
+  logic [REPAIRS_W-1:0] repairs8_q;
   logic                 sat8_q;
   logic                 framed8_q;
   logic                 mod168_q;
@@ -548,6 +555,7 @@ module osd_demap
       snr_win_pass <= 1'b0;
       hdr8_q       <= '0;
       slips8_q     <= '0;
+      repairs8_q   <= '0;
       sat8_q       <= 1'b0;
       framed8_q    <= 1'b0;
       mod168_q     <= 1'b0;
@@ -579,6 +587,7 @@ module osd_demap
       end
       hdr8_q    <= hdr_s7;
       slips8_q  <= slips_s7;
+      repairs8_q <= repairs_s7;
       sat8_q    <= sat_s7;
       framed8_q <= framed_s7;
       mod168_q  <= mod16_s7;
@@ -638,6 +647,7 @@ module osd_demap
         sts.tdata.err_flags[0] <= flag_buf_q || buf_error;
         sts.tdata.err_flags[1] <= flag_wd_q || wd_expired;
         sts.tdata.err_flags[2] <= sat8_q;
+        sts.tdata.err_flags[7:3] <= repairs8_q;
         sts.tdata.lock_count   <= cnt.lock_count;
         sts.tdata.lol_count    <= cnt.lol_count;
         sts.tdata.gain         <= gain_next;

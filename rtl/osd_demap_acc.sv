@@ -16,6 +16,7 @@ module osd_demap_acc
     input logic               sof,
     input logic               framed,
     input logic               slip,
+    input logic               repaired,
     input logic               win,
     input logic               win_first,
     input logic               mod16,
@@ -33,6 +34,7 @@ module osd_demap_acc
     output logic [SNR_W-1:0] win_es_db,
     output logic [      7:0] hdr,
     output logic [      7:0] slips,
+    output logic [      4:0] repairs,
     output logic             sat_any,
     output logic             sf_framed,
     output logic             sf_mod16,
@@ -53,6 +55,7 @@ module osd_demap_acc
   logic [     ES_W-1:0] sf_es_q;
   logic [HDR_CNT_W-1:0] sf_hdr_q;
   logic [          7:0] sf_slips_q;
+  logic [          4:0] sf_repairs_q;
   logic                 sf_sat_q;
   logic                 sf_framed_q;
   logic                 sf_mod16_q;
@@ -67,6 +70,7 @@ module osd_demap_acc
       sf_es_q      <= '0;
       sf_hdr_q     <= '0;
       sf_slips_q   <= '0;
+      sf_repairs_q <= '0;
       sf_sat_q     <= 1'b0;
       sf_framed_q  <= 1'b0;
       sf_mod16_q   <= 1'b0;
@@ -79,7 +83,8 @@ module osd_demap_acc
       sf_ee_q    <= '0;
       sf_es_q    <= '0;
       sf_hdr_q   <= '0;
-      sf_slips_q <= '0;
+      sf_slips_q   <= '0;
+      sf_repairs_q <= '0;
       sf_sat_q   <= 1'b0;
       win_ee_q   <= '0;
       win_es_q   <= '0;
@@ -93,7 +98,8 @@ module osd_demap_acc
           sf_ee_q    <= EE_W'(beat_err);
           sf_es_q    <= ES_W'(weight);
           sf_hdr_q   <= hdr_count;
-          sf_slips_q <= 8'(slip);
+          sf_slips_q   <= 8'(slip);
+          sf_repairs_q <= 5'(repaired);
           sf_sat_q   <= sat;
         end else begin
           sf_ee_q  <= sf_ee_q + EE_W'(beat_err);
@@ -101,6 +107,9 @@ module osd_demap_acc
           sf_hdr_q <= sf_hdr_q + hdr_count;
           if (slip && (sf_slips_q != '1)) begin
             sf_slips_q <= sf_slips_q + 1'b1;
+          end
+          if (repaired && (sf_repairs_q != '1)) begin
+            sf_repairs_q <= sf_repairs_q + 1'b1;
           end
           sf_sat_q <= sf_sat_q || sat;
         end
@@ -165,6 +174,7 @@ module osd_demap_acc
   always_ff @(posedge clk) begin
     hdr       <= sf_hdr_q;
     slips     <= sf_slips_q;
+    repairs   <= sf_repairs_q;
     sat_any   <= sf_sat_q;
     sf_framed <= sf_framed_q;
     sf_mod16  <= sf_mod16_q;

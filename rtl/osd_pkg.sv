@@ -356,7 +356,7 @@ package osd_pkg;
     logic [GAIN_W-1:0]       gain;         // output gain, Q2.14
     logic [CNT_W-1:0]        lol_count;    // saturating
     logic [CNT_W-1:0]        lock_count;   // saturating
-    logic [7:0]              err_flags;    // {5'b0, llr_sat, wd_expired, buf_error}
+    logic [7:0]              err_flags;    // {slips_repaired[4:0], llr_sat, wd_expired, buf_error}
     logic [7:0]              slips;        // slip corrections in the superframe
     logic [CNT_W-1:0]        slip_count;   // saturating
     logic signed [SNR_W-1:0] snr;          // payload SNR, dB Q8.8

@@ -9,7 +9,7 @@ osd_demap LLRs, SNR and stream framing
 and the status stream of its context. It computes max-log LLRs for every
 symbol of every beat, measures the output gain and the EVM-based SNR of every
 superframe and the SNR of the short window that qualifies TRACK, counts header
-matches and pilot slips, and frames the two output streams.
+matches and slip corrections, and frames the two output streams.
 
 The equalizer and the polarization tracker settle to the MMSE solution,
 whose gain lies below one by about the noise to signal ratio (0.955 at
@@ -61,7 +61,8 @@ The ports are listed below.
      - lane error flags for the status record, watchdog closing
    * - ``cpr_beat``
      - in
-     - symbols after swap and quadrant offset, tag, ``slip``
+     - symbols after swap and quadrant offset, tag, ``slip``,
+       ``slip_repaired``
    * - ``llr``, ``sts``
      - out
      - LLR and status streams
@@ -338,7 +339,9 @@ are of the size of the spread between channels, about 0.1 dB over five
 superframes, so the remaining terms cannot be ranked more finely. On the
 RTL most of the excess over the model comes in bursts of about 100 symbols
 on one polarization, quarter-turn slips of the phase search that the pilot
-rule corrects after ``slip_pilots`` pilots.
+rule of that revision corrected after ``slip_pilots`` pilots. The look-ahead
+repair of the ``osd_cpr`` unit document (section 8.4) is meant to remove
+them, and these figures have not been measured again with it.
 
 5 Payload, header and slips
 ===========================
@@ -353,8 +356,18 @@ both outputs, 0 to 128, and the superframe has a header miss when the count
 is below ``hdr_thresh``.
 
 The slip count of a superframe counts its beats with ``slip`` set, saturating
-at 255. ``slip_count`` counts every valid beat with ``slip`` set, saturating
-at 65,535, and is zero while ``ctl.state`` is OFF and after a clear.
+at 255, and the repair count its beats with ``slip_repaired`` set,
+saturating at 31. ``osd_cpr`` marks a correction on the beat of the
+reference that made it, so a slip in the last symbols of a superframe that
+header symbol 0 confirms is counted in the next superframe. ``slip_count``
+counts every valid beat with ``slip`` set, saturating at 65,535, and is
+zero while ``ctl.state`` is OFF and after a clear.
+
+``osd_cpr`` holds its output beats in a delay line of ``32/P + 1`` beats,
+so a beat reaches this unit only after that many later beats have entered
+the delay line. TLAST, the superframe end and the status record are derived
+from the beats as they arrive here, so they stay aligned with the symbols
+they describe and move with them.
 
 6 SNR estimate
 ==============
@@ -373,7 +386,8 @@ of ``D² = 2^14``, is ``(d_i² + d_q²)/D²``, one of 2, 10 or 18. Only payload
 symbols of both outputs contribute. The superframe accumulators ``Ee``
 (40 bits) and ``Es`` (20 bits) start from the first beat with ``sof`` set and
 add every later valid beat up to the end of the superframe. The header count
-(8 bits), the slip count and the saturation flag accumulate in the same way,
+(8 bits), the slip count, the repair count and the saturation flag
+accumulate in the same way,
 and the thresholds, ``mod16`` and ``framed`` of the latest beat are kept with
 them.
 
@@ -494,7 +508,8 @@ set. The fields are given below.
    * - ``err_flags``
      - bit 0 ``buf_error`` and bit 1 ``wd_expired`` high in any cycle from
        the cycle after the previous superframe end up to ``e``, bit 2 an LLR
-       of a payload symbol saturated in the superframe
+       of a payload symbol saturated in the superframe, bits 7 to 3 the
+       repair count of section 5 (``slips_repaired``)
    * - ``lock_count``, ``lol_count``
      - ``cnt`` in cycle ``e``
    * - ``gain``

@@ -147,6 +147,7 @@ module tb_osd_demap_bench #(
     bit              track;
     bit              framed;
     bit              slip;
+    bit              repaired;
     bit              win;
     bit              win_first;
     bit              win_last;
@@ -168,6 +169,7 @@ module tb_osd_demap_bench #(
     longint unsigned es;
     int              hdr;
     int              slips;
+    int              repairs;
     bit              sat;
     bit              framed;
     bit              mod16;
@@ -220,6 +222,7 @@ module tb_osd_demap_bench #(
   bit            m_win_fresh;
   int            m_win_count;
   int            m_slip_count;
+  int            slip_div = 300;
   int            m_slip_vis    [MAXC];
 
   // stage 8 state
@@ -235,6 +238,8 @@ module tb_osd_demap_bench #(
   int            n_sent_sf;
   int            n_beats_sent;
   int            n_status;
+  int            n_rep_sat;
+  int            n_rep_some;
   int            n_cut;
   int            n_win;
   int            n_sat;
@@ -281,6 +286,7 @@ module tb_osd_demap_bench #(
         s.err_flags[0] = m_flag_buf || buf_error;
         s.err_flags[1] = m_flag_wd || wd_expired;
         s.err_flags[2] = exp_end_acc[k].sat;
+        s.err_flags[7:3] = 5'(exp_end_acc[k].repairs);
         s.lock_count   = cnt.lock_count;
         s.lol_count    = cnt.lol_count;
         exp_sts_v[k+1] = 1;
@@ -313,6 +319,7 @@ module tb_osd_demap_bench #(
       b.track   = cpr_beat.tag.track;
       b.framed  = cpr_beat.tag.framed;
       b.slip    = cpr_beat.slip;
+      b.repaired = cpr_beat.slip_repaired;
       b.mod16   = m_mod16;
       b.snr_thr = m_snr_thr;
       b.hdr_thr = m_hdr_thr;
@@ -400,6 +407,7 @@ module tb_osd_demap_bench #(
       m_acc.es = 0;
       m_acc.hdr = 0;
       m_acc.slips = 0;
+      m_acc.repairs = 0;
       m_acc.sat = 0;
       m_acc.wee = 0;
       m_acc.wes = 0;
@@ -415,12 +423,14 @@ module tb_osd_demap_bench #(
         m_acc.es = a.es;
         m_acc.hdr = a.hdr;
         m_acc.slips = a.slip;
+        m_acc.repairs = a.repaired;
         m_acc.sat = a.sat;
       end else begin
         m_acc.ee += a.ee;
         m_acc.es += a.es;
         m_acc.hdr = (m_acc.hdr + a.hdr) & 255;
         if (a.slip && m_acc.slips < 255) m_acc.slips++;
+        if (a.repaired && m_acc.repairs < 31) m_acc.repairs++;
         m_acc.sat |= a.sat;
       end
       if (a.win) begin
@@ -622,6 +632,8 @@ module tb_osd_demap_bench #(
         $display("llr_open mismatch cycle %0d: dut %b model %b", k, llr_open, exp_open[k]);
     end
     if (sts.tvalid) n_status++;
+    if (sts.tvalid && sts.tdata.err_flags[7:3] == 5'd31) n_rep_sat++;
+    if (sts.tvalid && sts.tdata.err_flags[7:3] != 5'd0 && sts.tdata.err_flags[7:3] != 5'd31) n_rep_some++;
     if (llr.tvalid && llr.tuser.sof) n_sof_sent++;
     if (llr.tvalid && llr.tdata != '0) begin
       for (int j = 0; j < P; j++)
@@ -665,7 +677,8 @@ module tb_osd_demap_bench #(
     cpr_beat.tag.cfg_epoch = epoch;
     cpr_beat.tag.framed    = sf_framed;
     cpr_beat.tag.track     = sf_track;
-    cpr_beat.slip          = ($urandom_range(0, 299) == 0);
+    cpr_beat.slip          = ($urandom_range(1, slip_div) == 1);
+    cpr_beat.slip_repaired = cpr_beat.slip && ($urandom_range(0, 1) == 0);
     for (int j = 0; j < P; j++) begin
       int n;
       n = beat_idx * P + j;
@@ -745,6 +758,8 @@ module tb_osd_demap_bench #(
                           (t >= 12000 && t < 12000 + BEATS / 2) ? LOCK_CMA : LOCK_TRACK;
       if (sf_closed && ctl.state == LOCK_OFF) n_off++;
       buf_error = ($urandom_range(0, 4999) == 0);
+      // dense slips for two superframes saturate both slip counts
+      slip_div  = (t >= 40000 && t < 40000 + 2 * BEATS) ? 2 : 300;
       if (beat_idx == 0 && $urandom_range(0, 1) == 0) begin
         epoch                   = !epoch;
         ctx_cfg.mod16           = $urandom_range(0, 1);
@@ -896,9 +911,11 @@ module tb_osd_demap_bench #(
              P, n_beats_qpsk, n_beats_16qam, n_race);
     $display("tb_osd_demap p=%0d: gain updates %0d, restarts %0d, lowest gain %0d", P, n_gain_upd,
              n_gain_hold, m_gain_min);
+    $display("tb_osd_demap p=%0d: status records with repairs %0d, with the repair count saturated %0d",
+             P, n_rep_some, n_rep_sat);
     if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0 ||
         n_beats_qpsk == 0 || n_beats_16qam == 0 || n_race < 3 || n_gain_upd < 5 ||
-        n_gain_hold < 2 || m_gain_min > 16000) begin
+        n_gain_hold < 2 || m_gain_min > 16000 || n_rep_some == 0 || n_rep_sat == 0) begin
       errors++;
       $display("tb_osd_demap p=%0d: a case was never exercised", P);
     end
