@@ -650,8 +650,12 @@ package osd_tb_pkg;
       osd_status_t r = b.rec;
       sts_beats[c]++;
 
-      if (r.reserved_lo != 0 || r.err_flags[7:3] != 0)
+      if (r.reserved_lo != 0)
         osd_log::fail($sformatf("lane %0d: status reserved bits set %h", c, r));
+      // a repaired correction is a correction too
+      if (r.err_flags[7:3] > r.slips)
+        osd_log::fail($sformatf("lane %0d: %0d repaired of %0d slip corrections", c,
+                                r.err_flags[7:3], r.slips));
       // every cycle in CMA restarts the gain
       if (r.state == LOCK_CMA && r.gain != 16'h4000)
         osd_log::fail($sformatf("lane %0d: gain %h in a CMA status record", c, r.gain));
