@@ -28,7 +28,8 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam study-rot \
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
+        study-rot study-slips study-window \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -106,6 +107,14 @@ ROT_STUDY_ARGS ?= --hold --rot off,7/8
 study-rot:
 	mkdir -p $(BUILD)/study
 	set -o pipefail; cd dv/model && $(PYTHON) osd_trk_study.py --jobs 2 $(ROT_STUDY_ARGS) | tee $(abspath $(BUILD))/study/rot.log
+
+# Slips of the float receiver on the 16QAM BER cases, with and without the
+# slip repair, and the 16QAM penalty against the phase-search window
+study-slips:
+	cd dv/model && $(PYTHON) osd_slip_study.py slips --jobs 2
+
+study-window:
+	cd dv/model && $(PYTHON) osd_slip_study.py window --jobs 2
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

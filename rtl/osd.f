@@ -2,6 +2,7 @@ rtl/osd_pkg.sv
 rtl/osd_frame_pkg.sv
 rtl/osd_sincos_pkg.sv
 rtl/osd_cpr_trig_pkg.sv
+rtl/osd_cpr_pkg.sv
 rtl/osd_demap_log_pkg.sv
 rtl/osd_acq_twiddle_pkg.sv
 rtl/osd_acq_pkg.sv
@@ -27,6 +28,7 @@ rtl/osd_cpr_metric.sv
 rtl/osd_cpr_window.sv
 rtl/osd_cpr_phase.sv
 rtl/osd_cpr_out.sv
+rtl/osd_cpr_repair.sv
 rtl/osd_cpr_track.sv
 rtl/osd_cpr.sv
 rtl/osd_demap_sym.sv
