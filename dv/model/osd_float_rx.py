@@ -75,6 +75,7 @@ class RxCfg:
     rde_updates: int = 200
     dd_updates: int = 200
     sing_thresh: float = 0.25
+    spread_share: float = 0.75        # peak tap share of a row, below it CMA restarts
 
     # lane loops, per window and per sample of detector error
     tr_kp: float = 2.0 ** -12        # SYNC and TRACK, increment held for a window
@@ -110,6 +111,8 @@ class RxCfg:
 
     # ideal stages for the penalty breakdown
     taps_ideal: float = None          # centre spike gain fixed from TRACK on
+    taps_given: np.ndarray = None     # master taps (4, NTAPS) fixed from TRACK on
+    timing_ideal: bool = False        # timing loop and centroid term held at zero
 
     # acquisition
     foe_tail: int = 121
@@ -242,6 +245,7 @@ class Lane:
         self.ted_trace_used = 0
         self.tr_int_track = 0.0
         self.parity = 0
+        self.centroid_held = 0
         self.beat_count = 0
         # osd_mimo
         self.bank = np.zeros((4, self.ntaps), dtype=complex)
@@ -377,6 +381,8 @@ class Lane:
         self.ted_beats = 0
 
     def tr_loop(self, error):
+        if self.cfg.timing_ideal:
+            return
         if self.tracking:
             kp, ki = self.cfg.tr_kp, self.cfg.tr_ki
         else:
@@ -399,6 +405,9 @@ class Lane:
         # The taps may settle on either sample parity, and a row shift moves
         # the centroid by a tap, so only the part off the nearest tap counts.
         error = self.centroid(taps) - self.centre
+        self.centroid_held = int(math.copysign(math.floor(abs(error) * 64), error))
+        if self.cfg.timing_ideal:
+            return
         error -= math.floor(error + 0.5)
         self.tr_adjust -= self.cfg.cent_kp * error
         clamp = self.cfg.tr_clamp
@@ -700,11 +709,15 @@ class Engine:
         h[2] = np.where(inside, -np.conj(h[1][m]), 0)
         h[3] = np.where(inside, np.conj(h[0][m]), 0)
 
-    def shift_row(self, ctx, row):
+    def shift_row(self, ctx, row, advance=False):
         h = self.master[ctx]
         for f in (2 * row, 2 * row + 1):
-            h[f, 2:] = h[f, :-2].copy()
-            h[f, :2] = 0
+            if advance:
+                h[f, :-2] = h[f, 2:].copy()
+                h[f, -2:] = 0
+            else:
+                h[f, 2:] = h[f, :-2].copy()
+                h[f, :2] = 0
 
     def rotate_freq(self, ctx, delta):
         k = np.arange(self.cfg.ntaps)
@@ -780,7 +793,8 @@ class Receiver:
                     snr_win=None, track_cycle=None, track_symbols=None,
                     beats_in=0, cma_updates_total=0, sync_entry=None,
                     search_beats=0, rde_done=False,
-                    sing_orders=0, foe_freq=None, lock_cycle=None, cma_at_foe=None,
+                    sing_orders=0, parity_flipped=False, parity_flips=0,
+                    foe_freq=None, lock_cycle=None, cma_at_foe=None,
                     sync_at_track=None, dd_err_at_allowance=None)
 
     # --------------------------------------------------------------------------
@@ -795,7 +809,8 @@ class Receiver:
             lane.cma_entry()
             self.engine.init_taps(c, lane.centre + lane.parity)
             ctx.update(settle=0, cma_round=self.round, edge=False, edge_tried=False,
-                       snr_win=None, dd=0, sync_updates=0, rde_done=False)
+                       snr_win=None, dd=0, sync_updates=0, rde_done=False,
+                       parity_flipped=False)
             self.windows[c].clear()
             self.exports[c].clear()
         elif state == FOE:
@@ -808,6 +823,8 @@ class Receiver:
         elif state == TRACK:
             if self.cfg.taps_ideal is not None:
                 self.engine.fix_ideal(c, lane.centre, self.cfg.taps_ideal)
+            elif self.cfg.taps_given is not None:
+                self.engine.master[c] = np.array(self.cfg.taps_given, dtype=complex)
             ctx["failures"] = 0
             ctx["sync_at_track"] = ctx["sync_updates"]
             if ctx["track_cycle"] is None:
@@ -940,7 +957,8 @@ class Receiver:
             mode = self.mode(c)
             if mode is None:
                 return
-            if self.cfg.taps_ideal is not None and self.state[c] == TRACK:
+            fixed = self.cfg.taps_ideal is not None or self.cfg.taps_given is not None
+            if fixed and self.state[c] == TRACK:
                 return
             self.engine.update(c, cyc, entry[0], out["ref"], mode, self.lanes[c].mod16)
             self.count_update(c, mode)
@@ -978,11 +996,19 @@ class Receiver:
         lane = self.lanes[c]
         if cmd.pop("orth", False):
             self.engine.orthogonalise(c, lane.centre)
+        if cmd.pop("init", False):
+            self.engine.init_taps(c, lane.centre + lane.parity)
         if "shift" in cmd:
-            bits = cmd.pop("shift")
-            for row in range(2):
-                if bits >> row & 1:
-                    self.engine.shift_row(c, row)
+            # The early rows are named. With the energy after the centre
+            # tap the late row is advanced instead of the early one delayed,
+            # so the pair ends nearer the centre.
+            rows = [row for row in range(2) if cmd["shift"] >> row & 1]
+            advance = lane.centroid_held > 0
+            if advance and len(rows) == 1:
+                rows = [1 - rows[0]]
+            for row in rows:
+                self.engine.shift_row(c, row, advance)
+            del cmd["shift"]
         if "freq" in cmd:
             word = cmd.pop("freq")
             self.engine.rotate_freq(c, word - lane.nco_acq)
@@ -1070,6 +1096,14 @@ class Receiver:
             if singular(self.engine.master[c], self.cfg.sing_thresh):
                 ctx["sing_orders"] += 1
                 self.cmd[c]["orth"] = True
+            elif not ctx["parity_flipped"] and spread(self.engine.master[c], self.cfg.spread_share):
+                # At a DGD of T/2 the clock tone does not tell the two sample
+                # parities apart, and a spike on the wrong one settles with
+                # each row spread over taps. CMA starts again on the other.
+                ctx["parity_flipped"] = True
+                ctx["parity_flips"] += 1
+                self.lanes[c].parity ^= 1
+                self.cmd[c]["init"] = True
             else:
                 self.enter(c, FOE)
         if state in (CMA, FOE, SYNC) and self.round - ctx["cma_round"] > self.cfg.acq_window_rounds:
@@ -1095,6 +1129,18 @@ def foe_estimate(x, thresh=4.0):
     # the fourth power of a QPSK corner is negative real, a phase of pi
     per_symbol = (kk + frac) / (4 * FOE_POINTS)
     return per_symbol / 2.0, ok, kp in (127, 128, 129)
+
+
+def spread(taps, share):
+    """True when the largest tap of either row holds less than share of its energy."""
+    if share is None:
+        return False
+    energy = np.abs(taps) ** 2
+    for row in range(2):
+        per_tap = energy[2 * row] + energy[2 * row + 1]
+        if per_tap.max() < share * per_tap.sum():
+            return True
+    return False
 
 
 def singular(taps, thresh):
