@@ -28,7 +28,7 @@ endif
 
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
+.PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam study-dgd \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -98,6 +98,10 @@ STUDY_ARGS   ?=
 
 study-16qam:
 	cd dv/model && $(PYTHON) osd_qam_study.py --jobs 3 $(STUDY_ARGS)
+
+# Output SNR at a DGD of 0, T/4 and T/2 with each stage made ideal, two runs at a time
+study-dgd:
+	cd dv/model && $(PYTHON) osd_qam_study.py --dgd --jobs 2 $(STUDY_ARGS)
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

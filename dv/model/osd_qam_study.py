@@ -24,16 +24,38 @@ Stages made ideal on the output of a run:
 
 The penalty is the channel SNR minus the SNR at which theory gives the BER,
 counted from two superframes after TRACK.
+
+With --dgd the study runs the DGD cases instead (make study-dgd), each at a
+DGD of 0, T/4 and T/2 and in both modulations, and reports the output SNR
+below the channel from half a superframe after TRACK:
+
+    python3 dv/model/osd_qam_study.py --dgd [--jobs 3] [--mods 16qam,qpsk]
+
+* ideal taps: from TRACK on, the least-squares taps of the equalizer input
+  of the adapted run against the sent symbols over the case, at the phase
+  of the adapted output, and the engine makes no update.
+* ideal timing: the channel samples at its own symbol clock (no static
+  delay, no sampling offset), with the timing loop held.
+* tracker off, and single parity: the spike parity is not changed when the
+  taps settle spread (the receiver before the spread check).
+* known phase: the output derotated by the data-aided phase over
+  DGD_PHASE_SPAN symbols, on the adapted run.
 """
 
 import argparse
+import dataclasses
 import multiprocessing
+import pathlib
+import sys
 
 import numpy as np
 
 import osd_chan
 import osd_float_rx as rx_model
 import osd_theory
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "tests"))
+import gen_cases  # noqa: E402
 
 SF = osd_chan.SF_SYMBOLS
 SNR_DB = 13.9
@@ -149,11 +171,152 @@ def one(job):
     return job, result
 
 
+# ------------------------------------------------------------------------------
+# DGD study: output SNR against the same case at a DGD of zero
+# ------------------------------------------------------------------------------
+DGD_CASES = (("dgd_half", 0), ("rot50k_after_dgd", 0))
+DGD_VALUES = (0.0, 0.25, 0.5)
+DGD_RUNS = ("adapted", "ideal taps", "ideal timing", "tracker off", "single parity")
+DGD_P = 8
+DGD_PHASE_SPAN = 33
+DGD_SUPERFRAMES = 4
+
+
+def dgd_stimulus(case, sc, mod, dgd, ideal_timing):
+    cfg = gen_cases.case_cfg(case, sc, superframes=DGD_SUPERFRAMES)
+    cfg = dataclasses.replace(cfg, mods=(mod,), dgd_symbols=dgd)
+    if ideal_timing:
+        cfg = dataclasses.replace(cfg, timing=0.0, ppm=0.0)
+    return cfg, osd_chan.make_stimulus(cfg, DGD_P)
+
+
+def recorded_run(stim, rx_cfg):
+    """Receiver run that keeps the equalizer input and output of every beat."""
+    rx = rx_model.Receiver(rx_cfg)
+    lane = rx.lanes[0]
+    record = {}
+    mimo = lane.mimo
+
+    def mimo_kept(s):
+        y, win = mimo(s)
+        record[lane.beat_count - 1] = (s, y)
+        return y, win
+
+    lane.mimo = mimo_kept
+    valid, beats = rx_model.stim_beats(stim)
+    rx.run([valid], [beats])
+    return rx, record
+
+
+def data_phase(z, a, span):
+    corr = np.convolve(z * np.conj(a), np.ones(span), mode="same")
+    return np.exp(1j * np.angle(corr))
+
+
+def least_squares_taps(rx, record, frame, first_symbol):
+    """Master taps (4, NTAPS) that map the recorded input to the sent symbols.
+
+    The target of each row is its sent symbol at the phase of the adapted
+    output, refined once with the phase of the least-squares output.
+    """
+    lane = rx.lanes[0]
+    p, ntaps = lane.p, lane.ntaps
+    score = rx_model.evaluate(rx, 0, frame, first_symbol=first_symbol)
+    delta = score["delta"]
+    first, last = min(record), max(record)
+    samples = np.concatenate([record[b][0] for b in range(first, last + 1)], axis=1)
+    outputs = np.concatenate([record[b][1] for b in range(first, last + 1)], axis=1)
+    n = np.arange((first + 1) * p, last * p)
+    m = n + delta
+    keep = (m >= first_symbol) & (m < frame["kind"].size)
+    n, m = n[keep], m[keep]
+    keep = frame["kind"][m] == osd_chan.KIND_PAYLOAD
+    n, m = n[keep], m[keep]
+    at = 2 * (n - first * p)[:, None] - np.arange(ntaps)[None, :]
+    x = np.concatenate([samples[0][at], samples[1][at]], axis=1) / 128.0
+    taps = np.zeros((4, ntaps), dtype=complex)
+    for row in range(2):
+        sent = frame["points"][row ^ lane.swap, m]
+        phase = data_phase(outputs[row, n - first * p], sent, DGD_PHASE_SPAN)
+        for _ in range(2):
+            w = np.linalg.lstsq(x, sent * phase, rcond=None)[0]
+            phase = data_phase(x @ w, sent, DGD_PHASE_SPAN)
+        taps[2 * row] = w[:ntaps]
+        taps[2 * row + 1] = w[ntaps:]
+    return taps
+
+
+def dgd_one(job):
+    case, sc, mod, dgd, run, overrides = job
+    cfg, stim = dgd_stimulus(case, sc, mod, dgd, run == "ideal timing")
+    extra = dict(overrides)
+    if run == "ideal timing":
+        extra["timing_ideal"] = True
+    elif run == "tracker off":
+        extra["trk_step"] = 0.0
+        extra["trk_step_16qam"] = 0.0
+    elif run == "single parity":
+        extra["spread_share"] = None
+    rx_cfg = rx_model.RxCfg(p=DGD_P, nsc=1, mods=(mod,), **extra)
+    frame = stim["chan"]["frame"]
+    rx, record = recorded_run(stim, rx_cfg)
+    track = rx.ctxs[0]["track_symbols"]
+    if track is None:
+        return job, None
+    first = track + SF // 2
+    result = {"TRACK symbols": float(track), "parity flips": float(rx.ctxs[0]["parity_flips"])}
+    if run == "ideal taps":
+        taps = least_squares_taps(rx, record, frame, first)
+        rx = rx_model.run_stimuli([stim], dataclasses.replace(rx_cfg, taps_given=taps))
+        result["TRACK symbols"] = float(rx.ctxs[0]["track_symbols"])
+    s = rx_model.evaluate(rx, 0, frame, first_symbol=first, arrays=True)
+    result["output SNR"] = s["snr_fit_db"]
+    result["below channel"] = cfg.snr_db - s["snr_fit_db"]
+    if run == "adapted":
+        z, a = s["z"], s["points"]
+        known = np.stack([z[pol] * np.conj(data_phase(z[pol], a[pol], DGD_PHASE_SPAN))
+                          for pol in range(2)])
+        gain = np.sum(np.real(np.conj(a) * known)) / np.sum(np.abs(a) ** 2)
+        error = np.sum(np.abs(known / gain - a) ** 2)
+        result["known phase below"] = cfg.snr_db - 10 * np.log10(np.sum(np.abs(a) ** 2) / error)
+    return job, result
+
+
+def dgd_main(args, overrides):
+    jobs = [(case, sc, mod, dgd, run, overrides)
+            for case, sc in DGD_CASES if case in args.cases.split(",")
+            for mod in args.mods.split(",")
+            for dgd in DGD_VALUES
+            for run in args.runs.split(",")]
+    with multiprocessing.Pool(args.jobs, maxtasksperchild=1) as pool:
+        results = dict(pool.map(dgd_one, jobs))
+    print(f"{'case':18s} {'mod':6s} {'DGD':>5s} {'run':14s} {'TRACK':>7s} {'flips':>5s} "
+          f"{'SNR dB':>7s} {'below':>6s} {'vs DGD 0':>8s} {'known phase':>11s}")
+    failed = 0
+    for job in jobs:
+        case, sc, mod, dgd, run, _ = job
+        res = results[job]
+        head = f"{case + ' sc' + str(sc):18s} {mod:6s} {dgd:5.2f} {run:14s}"
+        if res is None:
+            print(f"{head} no TRACK")
+            failed = 1
+            continue
+        base = results[(case, sc, mod, 0.0, run, overrides)]
+        versus = res["below channel"] - base["below channel"] if base else float("nan")
+        known = res.get("known phase below", float("nan"))
+        print(f"{head} {res['TRACK symbols']:7.0f} {res['parity flips']:5.0f} "
+              f"{res['output SNR']:7.2f} {res['below channel']:6.2f} {versus:8.2f} {known:11.2f}")
+    return failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--channels", default="p8,p4a,p4b")
-    parser.add_argument("--runs", default=",".join(RUNS))
+    parser.add_argument("--runs", default=None)
+    parser.add_argument("--dgd", action="store_true", help="the DGD study")
+    parser.add_argument("--cases", default=",".join(c for c, _ in DGD_CASES))
+    parser.add_argument("--mods", default="16qam,qpsk")
     parser.add_argument("--set", action="append", default=[],
                         help="receiver setting for every run, as NAME=VALUE")
     parser.add_argument("--before", action="store_true",
@@ -161,6 +324,10 @@ def main():
     args = parser.parse_args()
     overrides = (BEFORE if args.before else ()) + tuple(
         (k, float(v)) for k, v in (s.split("=") for s in args.set))
+    if args.dgd:
+        args.runs = args.runs or ",".join(DGD_RUNS)
+        return dgd_main(args, overrides)
+    args.runs = args.runs or ",".join(RUNS)
     jobs = [(c, r, overrides) for c in args.channels.split(",") for r in args.runs.split(",")]
     with multiprocessing.Pool(args.jobs) as pool:
         results = dict(pool.map(one, jobs))
