@@ -367,11 +367,21 @@ UpdOut Upd::step(const UpdIn& in) {
         h[3][k] = Cplx(b.re, neg24(b.im));
       }
     }
+    // The named rows are early. With the held centroid after the centre
+    // tap, the late row is advanced instead of the early one delayed.
+    uint32_t rows = x.pend.shift_row & 3;
+    bool advance = x.report.centroid > 0;
+    if (advance && (rows == 1 || rows == 2)) rows ^= 3;
     for (int row = 0; row < 2; row++) {
-      if (!((x.pend.shift_row >> row) & 1)) continue;
+      if (!((rows >> row) & 1)) continue;
       for (int f = 2 * row; f < 2 * row + 2; f++) {
-        for (int k = n_ - 1; k >= 2; k--) h[f][k] = h[f][k - 2];
-        h[f][0] = h[f][1] = Cplx();
+        if (advance) {
+          for (int k = 0; k + 2 < n_; k++) h[f][k] = h[f][k + 2];
+          h[f][n_ - 2] = h[f][n_ - 1] = Cplx();
+        } else {
+          for (int k = n_ - 1; k >= 2; k--) h[f][k] = h[f][k - 2];
+          h[f][0] = h[f][1] = Cplx();
+        }
       }
     }
     if (x.pend.apply_freq) {
