@@ -793,7 +793,7 @@ class Receiver:
                     snr_win=None, track_cycle=None, track_symbols=None,
                     beats_in=0, cma_updates_total=0, sync_entry=None,
                     search_beats=0, rde_done=False,
-                    sing_orders=0, parity_flipped=False, parity_flips=0,
+                    sing_orders=0, spread_checked=False, parity_flips=0,
                     foe_freq=None, lock_cycle=None, cma_at_foe=None,
                     sync_at_track=None, dd_err_at_allowance=None)
 
@@ -810,7 +810,7 @@ class Receiver:
             self.engine.init_taps(c, lane.centre + lane.parity)
             ctx.update(settle=0, cma_round=self.round, edge=False, edge_tried=False,
                        snr_win=None, dd=0, sync_updates=0, rde_done=False,
-                       parity_flipped=False)
+                       spread_checked=False)
             self.windows[c].clear()
             self.exports[c].clear()
         elif state == FOE:
@@ -1091,19 +1091,22 @@ class Receiver:
     def ctx_cycle(self, c):
         ctx = self.ctxs[c]
         state = self.state[c]
+        # At a DGD of T/2 the clock tone does not tell the two sample
+        # parities apart, and a spike on the wrong one settles with each row
+        # spread over taps. Halfway to the settle count CMA starts again,
+        # once, on the other parity.
+        if state == CMA and not ctx["spread_checked"] and ctx["settle"] >= self.cfg.cma_updates // 2:
+            ctx["spread_checked"] = True
+            if spread(self.engine.master[c], self.cfg.spread_share):
+                ctx["parity_flips"] += 1
+                ctx["settle"] = 0
+                self.lanes[c].parity ^= 1
+                self.cmd[c]["init"] = True
         if state == CMA and ctx["settle"] >= self.cfg.cma_updates:
             ctx["settle"] = 0
             if singular(self.engine.master[c], self.cfg.sing_thresh):
                 ctx["sing_orders"] += 1
                 self.cmd[c]["orth"] = True
-            elif not ctx["parity_flipped"] and spread(self.engine.master[c], self.cfg.spread_share):
-                # At a DGD of T/2 the clock tone does not tell the two sample
-                # parities apart, and a spike on the wrong one settles with
-                # each row spread over taps. CMA starts again on the other.
-                ctx["parity_flipped"] = True
-                ctx["parity_flips"] += 1
-                self.lanes[c].parity ^= 1
-                self.cmd[c]["init"] = True
             else:
                 self.enter(c, FOE)
         if state in (CMA, FOE, SYNC) and self.round - ctx["cma_round"] > self.cfg.acq_window_rounds:
