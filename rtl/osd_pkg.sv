@@ -254,7 +254,7 @@ package osd_pkg;
     logic             orth;         // Y row from X row
     logic             apply_freq;   // rotate taps and write NCO word
     logic [NCO_W-1:0] freq;         // absolute acquisition word
-    logic [1:0]       shift_row;    // delay row X (bit 0) or Y (bit 1) by one symbol
+    logic [1:0]       shift_row;    // row X (bit 0) or Y (bit 1) one symbol early
   } osd_cmd_t;
 
   // ---------------------------------------------------------------------------

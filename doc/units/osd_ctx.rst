@@ -99,8 +99,9 @@ The commands ``init``, ``orth`` and ``apply_freq`` of ``cmd[c]`` are
 one-cycle pulses, and ``freq`` is valid with ``apply_freq``. The engine keeps a
 command in its command register until the context's next slot.
 ``shift_row`` is a one-cycle copy of ``hdr_shift[c]`` from the header
-search, issued in SYNC before frame lock, so the engine delays the X or Y
-row by one symbol when the two headers lie one symbol apart.
+search, issued in SYNC before frame lock. It names the early row when the
+two headers lie one symbol apart, and the engine then delays that row or
+advances the other one by one symbol.
 
 3 Round counter and scheduler
 =============================

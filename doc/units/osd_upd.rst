@@ -558,11 +558,9 @@ the result of the previous one, and the result is visible in ``T + 1``.
    * - ``orth``
      - ``h_2[k] = -conj(h_1[2C-k])`` and ``h_3[k] = conj(h_0[2C-k])`` where
        ``2C - k`` lies in ``0..N-1``, and ``h_2[k] = h_3[k] = 0`` elsewhere
-   * - ``shift_row[0]``
-     - ``h_0[k] = h_0[k-2]``, ``h_1[k] = h_1[k-2]`` for ``k >= 2``, taps 0
-       and 1 zero
-   * - ``shift_row[1]``
-     - the same for ``h_2`` and ``h_3``
+   * - ``shift_row``
+     - row X (``h_0``, ``h_1``) or row Y (``h_2``, ``h_3``) delayed or
+       advanced by two taps, as given below
 
 The orthogonalize rule is the time-reversed conjugate of the X row about
 the centre tap (``h_yx[k] = -conj(h_xy[2C-k])``, ``h_yy[k] =
@@ -574,6 +572,38 @@ middle of the array would delay the Y output by one symbol against X at
 these sizes, and the header search would then see the two headers one
 symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
 ``2^23 - 1``.
+
+Bit ``r`` of ``shift_row`` names row ``r`` as one symbol early (bit 0 row X,
+bit 1 row Y). The direction is taken from ``m``, the value of
+``tr_ctl[c].centroid`` visible in cycle ``T`` (section 8.4), as listed below.
+A row is delayed by ``h_f[k] = h_f[k-2]`` for ``k >= 2`` with taps 0 and 1
+zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
+``N-2`` and ``N-1`` zero, for both filters ``f`` of the row.
+
+.. list-table:: Row shift
+   :header-rows: 1
+
+   * - ``shift_row``
+     - ``m <= 0``
+     - ``m > 0``
+   * - ``01``
+     - row X delayed
+     - row Y advanced
+   * - ``10``
+     - row Y delayed
+     - row X advanced
+   * - ``11``
+     - both rows delayed
+     - both rows advanced
+
+The early row sits about two taps before the late one, and ``m`` is the
+energy-weighted mean of the two row centroids. Delaying the early row leaves
+both rows near ``m + 1`` and advancing the late row leaves both near
+``m - 1``, so the sign of ``m`` picks the outcome nearer ``C`` and the pair is
+recentred by one tap. A tie (``m = 0``, which includes the zero report
+after a clear) delays the early row. The centroid held in ``T`` comes
+from the last report of ``c`` and does not see an ``init`` or ``orth`` of the
+same execution.
 
 The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
 centres, so that CMA starts from outputs taken at symbol centres. The
