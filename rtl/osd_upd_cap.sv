@@ -50,7 +50,15 @@ module osd_upd_cap
   localparam int unsigned CNT_W_SL = $clog2(SC + 1);
   localparam int unsigned BEATS_SF = SF_SYMBOLS / CFG.p;
   localparam int unsigned WIN_W = $bits(osd_smp_t) * 2 * 2 * CFG.ntaps;
-  localparam int unsigned RAM_ADDR_W = BANK_W + IDX_W;
+  localparam int unsigned RAM_BANKS = CFG.lead;
+  localparam int unsigned RAM_BANK_W = (RAM_BANKS > 1) ? $clog2(RAM_BANKS) : 1;
+  localparam int unsigned RAM_ADDR_W = RAM_BANK_W + IDX_W;
+
+  // The served slot and the slot being captured share a RAM bank, which needs
+  // a second bank to take the last write of a slot
+  if (RAM_BANKS < 2) begin : g_a_lead
+    $fatal(1, "osd_upd_cap: lead %0d below 2", CFG.lead);
+  end
 
   // Entry tags and reference, the window is in the RAM
   typedef struct packed {
@@ -68,6 +76,8 @@ module osd_upd_cap
   logic   [   NBANK-1:0]               bank_active_q;
   logic   [   NBANK-1:0][   CTX_W-1:0] bank_ctx_q;
   logic   [   NBANK-1:0][CNT_W_SL-1:0] bank_count_q;
+  logic   [   NBANK-1:0][RAM_BANK_W-1:0] bank_ram_q;
+  logic   [RAM_BANK_W-1:0]             ram_ptr_q;
   logic   [  BANK_W-1:0]               bank_ptr_q;
   logic                                cap_on_q;
   logic   [   CTX_W-1:0]               cap_ctx_q;
@@ -78,6 +88,9 @@ module osd_upd_cap
   logic   [   CTX_W-1:0]               cap_ctx;
   logic   [CNT_W_SL-1:0]               cap_count;
   logic                                cap_we;
+  logic   [RAM_BANK_W-1:0]             next_ram;
+
+  assign next_ram   = (ram_ptr_q == RAM_BANK_W'(RAM_BANKS - 1)) ? '0 : ram_ptr_q + 1'b1;
 
   assign next_bank  = (bank_ptr_q == BANK_W'(NBANK - 1)) ? '0 : bank_ptr_q + 1'b1;
   assign serve_bank = (next_bank == BANK_W'(NBANK - 1)) ? '0 : next_bank + 1'b1;
@@ -117,7 +130,9 @@ module osd_upd_cap
       bank_active_q <= '0;
       bank_ctx_q    <= '0;
       bank_count_q  <= '0;
+      bank_ram_q    <= '0;
       bank_ptr_q    <= '0;
+      ram_ptr_q     <= '0;
       cap_on_q      <= 1'b0;
       cap_ctx_q     <= '0;
     end else begin
@@ -126,6 +141,7 @@ module osd_upd_cap
           bank_active_q[b] <= next_valid & ~clear[next_ctx];
           bank_ctx_q[b]    <= next_ctx;
           bank_count_q[b]  <= cap_we ? CNT_W_SL'(1) : '0;
+          bank_ram_q[b]    <= next_ram;
         end else begin
           if (clear[bank_ctx_q[b]]) begin
             bank_active_q[b] <= 1'b0;
@@ -137,6 +153,7 @@ module osd_upd_cap
       end
       if (slot_start) begin
         bank_ptr_q <= next_bank;
+        ram_ptr_q  <= next_ram;
       end
       cap_on_q  <= cap_on & ~clear[cap_ctx];
       cap_ctx_q <= cap_ctx;
@@ -161,24 +178,43 @@ module osd_upd_cap
   end
 
   // ---------------------------------------------------------------------------
-  // Window RAM, word {bank, entry}
+  // Window RAM, word {RAM bank, entry}
   // ---------------------------------------------------------------------------
-  logic [RAM_ADDR_W-1:0] ram_wr_addr;
+  // The RAM holds LEAD banks for the LEAD + 1 tag banks. A slot is captured
+  // into the RAM bank of the slot being served, so the write is registered:
+  // entry i is read in slot cycle i and rewritten in cycle i + 1 or later.
+  logic                  ram_we_q;
+  logic [RAM_ADDR_W-1:0] ram_wr_addr_q;
+  logic [     WIN_W-1:0] ram_wr_data_q;
   logic [RAM_ADDR_W-1:0] ram_rd_addr;
 
-  assign ram_wr_addr = {cap_bank, cap_count[IDX_W-1:0]};
-  assign ram_rd_addr = {read_bank, read_idx};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_we_q <= cap_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_we) begin
+      ram_wr_addr_q <= {slot_start ? next_ram : ram_ptr_q, cap_count[IDX_W-1:0]};
+      ram_wr_data_q <= win[cap_ctx].win;
+    end
+  end
+
+  assign ram_rd_addr = {bank_ram_q[read_bank], read_idx};
 
   osd_ram_1r1w #(
       .CFG   (CFG),
       .WIDTH (WIN_W),
-      .DEPTH (NBANK * BUF_N),
+      .DEPTH (RAM_BANKS * BUF_N),
       .ADDR_W(RAM_ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (cap_we),
-      .wr_addr(ram_wr_addr),
-      .wr_data(win[cap_ctx].win),
+      .wr_en  (ram_we_q),
+      .wr_addr(ram_wr_addr_q),
+      .wr_data(ram_wr_data_q),
       .rd_en  (read_en),
       .rd_addr(ram_rd_addr),
       .rd_data(read_win)
@@ -203,10 +239,15 @@ module osd_upd_cap
     assert property (@(posedge clk) disable iff (!rst_n) bank_count_q[b] <= CNT_W_SL'(SC));
   end
 
-  // The bank being filled is never read, so the RAM never reads a word in
-  // the cycle it is written
+  // The tag bank being filled is never read
   a_read_bank :
   assert property (@(posedge clk) disable iff (!rst_n) read_en |-> (read_bank != cap_bank));
+
+  // A read of the RAM bank being captured is ahead of every write into it
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_en && (bank_ram_q[read_bank] == (slot_start ? next_ram : ram_ptr_q)) |->
+      (CNT_W_SL'(read_idx) >= cap_count));
 `endif
 
 endmodule

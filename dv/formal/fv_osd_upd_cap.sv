@@ -52,6 +52,8 @@ module fv_osd_upd_cap
   localparam int unsigned IDX_W = (SC > 1) ? $clog2(SC) : 1;
   localparam int unsigned BUF_N = 1 << IDX_W;
   localparam int unsigned CNT_W_SL = $clog2(SC + 1);
+  localparam int unsigned RAM_BANK_W = (LEAD > 1) ? $clog2(LEAD) : 1;
+  localparam int unsigned RAM_ADDR_W = RAM_BANK_W + IDX_W;
   localparam int unsigned WIN_W = 2 * 2 * 7 * 2 * SMP_W;
   localparam int unsigned REF_W = 2 * 2 * 2 * SYM_W;
   localparam int unsigned WIN_BITS = (DATA_BITS < WIN_W) ? DATA_BITS : WIN_W;
@@ -187,7 +189,8 @@ module fv_osd_upd_cap
   // ---------------------------------------------------------------------------
   // Two copies
   // ---------------------------------------------------------------------------
-  // The engine never reads the bank being filled, nor a bank past the last
+  // The engine reads the served tag bank, the oldest, at the entry of the
+  // slot cycle, which keeps every read ahead of the capture into its RAM bank
   logic                                           read_en;
   logic     [     BANK_W-1:0]                     a_serve_bank;
   logic     [     BANK_W-1:0]                     b_serve_bank;
@@ -232,7 +235,11 @@ module fv_osd_upd_cap
       .read_ref   (a_read_ref)
   );
 
-  assign read_en = (32'(read_bank) < NBANK) && (read_bank != u_a.cap_bank);
+  logic [BANK_W-1:0] served;
+
+  assign served  = slot_start ? a_serve_bank
+                 : ((32'(u_a.bank_ptr_q) == NBANK - 1) ? '0 : u_a.bank_ptr_q + 1'b1);
+  assign read_en = (read_bank == served) && (read_idx == cyc_q);
 
   if (MODE == 0) begin : g_miter
     osd_upd_cap #(
@@ -267,7 +274,13 @@ module fv_osd_upd_cap
     a_iso_ptr :
     assert property (@(posedge clk) init_q || (u_a.bank_ptr_q == u_b.bank_ptr_q &&
       u_a.cap_ctx_q == u_b.cap_ctx_q && u_a.bank_ctx_q == u_b.bank_ctx_q &&
+      u_a.ram_ptr_q == u_b.ram_ptr_q && u_a.bank_ram_q == u_b.bank_ram_q &&
       a_serve_bank == b_serve_bank));
+
+    // The RAM bank of the capture tag bank, shared with the served tag bank
+    a_cap_ram :
+    assert property (@(posedge clk) init_q ||
+      u_a.bank_ram_q[u_a.bank_ptr_q] == u_a.ram_ptr_q);
 
     a_iso_cap_on :
     assert property (@(posedge clk) init_q || 32'(u_a.cap_ctx_q) == ISO ||
@@ -291,16 +304,39 @@ module fv_osd_upd_cap
     assert property (@(posedge clk) init_q || !read_check_q || a_read_win == b_read_win);
 
     for (genvar b = 0; b < NBANK; b++) begin : g_bank
+      logic [RAM_BANK_W-1:0] ram_bank;
+      logic                      shared;
+
+      assign ram_bank = u_a.bank_ram_q[b];
+      assign shared   = (32'(u_a.bank_ptr_q) != b) &&
+                        (ram_bank == u_a.bank_ram_q[u_a.bank_ptr_q]);
+
       a_iso_bank :
       assert property (@(posedge clk) init_q || 32'(u_a.bank_ctx_q[b]) == ISO ||
         (u_a.bank_active_q[b] == u_b.bank_active_q[b] &&
          u_a.bank_count_q[b] == u_b.bank_count_q[b]));
 
       for (genvar i = 0; i < BUF_N; i++) begin : g_entry
+        // An entry is in the RAM or in the write register, and the capture
+        // of either copy overwrites the entries of the served tag bank that
+        // it has passed
+        logic [RAM_ADDR_W-1:0] addr;
+        logic [     WIN_W-1:0]     a_word;
+        logic [     WIN_W-1:0]     b_word;
+        logic                      passed;
+
+        assign addr   = {ram_bank, IDX_W'(i)};
+        assign a_word = (u_a.ram_we_q && u_a.ram_wr_addr_q == addr) ? u_a.ram_wr_data_q
+                                                                     : u_a.u_ram.g_model.mem_q[addr];
+        assign b_word = (u_b.ram_we_q && u_b.ram_wr_addr_q == addr) ? u_b.ram_wr_data_q
+                                                                     : u_b.u_ram.g_model.mem_q[addr];
+        assign passed = shared && (i < 32'(u_a.bank_count_q[u_a.bank_ptr_q]) ||
+                                   i < 32'(u_b.bank_count_q[u_a.bank_ptr_q]));
+
         a_iso_entry :
         assert property (@(posedge clk) init_q || 32'(u_a.bank_ctx_q[b]) == ISO ||
           i >= 32'(u_a.bank_count_q[b]) ||
-          (u_a.u_ram.g_model.mem_q[b*BUF_N+i] == u_b.u_ram.g_model.mem_q[b*BUF_N+i] &&
+          ((passed || a_word == b_word) &&
           u_a.buf_q[b][i].beat == u_b.buf_q[b][i].beat &&
           u_a.buf_q[b][i].epoch == u_b.buf_q[b][i].epoch &&
           u_a.buf_q[b][i].framed == u_b.buf_q[b][i].framed &&
