@@ -324,7 +324,7 @@ module osd_upd
   always_ff @(posedge clk) begin
     rot_dw_q <= 16'((pend_word_q[sched.now_ctx] - word_q[sched.now_ctx]) >> 16);
     for (int k = 0; k < NTAPS; k++) begin
-      rot_idx_q[k] <= 8'((rot_dw_q * 16'(k - CENTRE) + 16'd128) >> 8);
+      rot_idx_q[k] <= 8'((16'(scale_offset(40'(rot_dw_q), k - CENTRE)) + 16'd128) >> 8);
     end
   end
 
@@ -339,6 +339,7 @@ module osd_upd
 
     osd_upd_rot u_rot (
         .clk    (clk),
+        .rst_n  (rst_n),
         .idx    (rot_idx_q[k]),
         .taps   (column),
         .rotated(rotated)
@@ -360,6 +361,8 @@ module osd_upd
     end
   end
 
+  logic [NSC-1:0] cent_late;
+
   for (genvar c = 0; c < MAX_NSC; c++) begin : g_ctx
     if (c < NSC) begin : g_taps
       taps_t tap_q;
@@ -368,10 +371,13 @@ module osd_upd
       osd_upd_cmd #(
           .CFG(CFG)
       ) u_cmd (
+          .clk      (clk),
+          .rst_n    (rst_n),
           .init     (pend_q[c].init),
           .odd      (ted_parity[c]),
           .orth     (pend_q[c].orth),
           .shift_row(pend_q[c].shift_row),
+          .late     (cent_late[c]),
           .taps     (tap_q),
           .result   (wired)
       );
@@ -501,6 +507,7 @@ module osd_upd
   osd_tr_ctl_t  [NSC-1:0] tr_q;
 
   for (genvar c = 0; c < NSC; c++) begin : g_out
+    assign cent_late[c] = ~tr_q[c].centroid[CENT_W-1] & (tr_q[c].centroid != '0);
     assign load[c] = load_valid & (load_ctx == CTX_W'(c)) & ~clear_all[c] & bank_rsp[c].load_ok;
 
     always_comb begin

@@ -7,6 +7,10 @@ module osd_upd_err
   import osd_upd_pkg::*;
 (
     input logic clk,
+    // Reset gates the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Output and reference of stage S_Y
     input cg_t      y,
@@ -116,5 +120,41 @@ module osd_upd_err
       err.im <= sat16_from(40'(ep_im_q >>> 13));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned LAT = S_ERRP + 1;
+  // The distance is largest for an output of zero power on the QPSK radius
+  localparam logic signed [G_W-1:0] DIST_MAX = G_W'(RC_QPSK >>> 5);
+
+  logic [3:0] filled_q;
+  cg_t        dd_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (filled_q != '1) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    dd_err.re = sat16_from(40'(dd_ref.re) * 40'sd16 - 40'(y.re));
+    dd_err.im = sat16_from(40'(dd_ref.im) * 40'sd16 - 40'(y.im));
+  end
+
+  // DD error of the output and reference LAT cycles before
+  a_err_dd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(filled_q) >= LAT) && $past(dd) |-> (err == $past(dd_err, LAT)) && (nrg == err));
+
+  // The CMA and RDE energy term is a real distance below the largest radius
+  a_err_dist_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(filled_q) >= LAT) && !$past(dd) |->
+      (nrg.im == '0) && (nrg.re <= DIST_MAX));
+`endif
 
 endmodule

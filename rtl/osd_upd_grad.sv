@@ -137,6 +137,7 @@ module osd_upd_grad
           .CFG(CFG)
       ) u_out (
           .clk    (clk),
+          .rst_n  (rst_n),
           .tap    (tap_q[2*o+1:2*o]),
           .tap_sum(tap_sum_q[2*o+1:2*o]),
           .win    (read_win[q]),
@@ -145,6 +146,7 @@ module osd_upd_grad
 
       osd_upd_err u_err (
           .clk   (clk),
+          .rst_n (rst_n),
           .y     (y[q][o]),
           .dd_ref(ref_q[S_Y][q][o]),
           .rde   (mode_q[S_POW] == MODE_RDE),
@@ -173,11 +175,12 @@ module osd_upd_grad
     osd_upd_lane #(
         .CFG(CFG)
     ) u_lane (
-        .clk (clk),
-        .err (lane_err),
-        .win (lane_win),
-        .step(step_q[S_GSUM]),
-        .inc (inc[f])
+        .clk  (clk),
+        .rst_n(rst_n),
+        .err  (lane_err),
+        .win  (lane_win),
+        .step (step_q[S_GSUM]),
+        .inc  (inc[f])
     );
   end
 
@@ -216,5 +219,45 @@ module osd_upd_grad
   assign land_ctx    = ctx_q[STAGES];
   assign land_inc    = inc;
   assign land_energy = energy_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Issues of the last STAGES cycles, without the drops
+  logic [STAGES:1]            issued_q;
+  logic [STAGES:1][CTX_W-1:0] issued_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q     <= '0;
+      issued_ctx_q <= '0;
+    end else begin
+      issued_q[1]     <= issue_valid;
+      issued_ctx_q[1] <= issue_ctx;
+      for (int unsigned s = 2; s <= STAGES; s++) begin
+        issued_q[s]     <= issued_q[s-1];
+        issued_ctx_q[s] <= issued_ctx_q[s-1];
+      end
+    end
+  end
+
+  // Every landing was issued STAGES cycles before, for the same context
+  a_grad_land_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_valid |-> issued_q[STAGES] && (land_ctx == issued_ctx_q[STAGES]));
+
+  // A flush drops every update of its context in flight
+  for (genvar c = 0; c < CFG.nsc; c++) begin : g_sva_ctx
+    a_grad_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush[c] |=> !(land_valid && (land_ctx == CTX_W'(c))) [* STAGES]);
+  end
+
+  // The energy term is zero for an update with a zero error
+  a_grad_energy_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    land_valid && ($past(nrg, 3) == '0) |-> (land_energy == '0));
+`endif
 
 endmodule

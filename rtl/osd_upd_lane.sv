@@ -9,6 +9,10 @@ module osd_upd_lane
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
     input logic clk,
+    // Reset gates the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Error of the filter output and window of the filter input, [pick]
     input cg_t      [1:0]                err,
@@ -84,5 +88,50 @@ module osd_upd_lane
       inc[k].im <= step_part(grad_im_q[k], step);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic  [          3:0] filled_q;
+  grad_t [NTAPS-1:0] plain_re;
+  grad_t [NTAPS-1:0] plain_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (filled_q != '1) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  // Gradient from the four-product form of e times conj(x)
+  always_comb begin
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      plain_re[k] = '0;
+      plain_im[k] = '0;
+      for (int unsigned q = 0; q < 2; q++) begin
+        plain_re[k] = plain_re[k] + GRAD_W'(err[q].re) * GRAD_W'(win[q][k].re)
+                    + GRAD_W'(err[q].im) * GRAD_W'(win[q][k].im);
+        plain_im[k] = plain_im[k] + GRAD_W'(err[q].im) * GRAD_W'(win[q][k].re)
+                    - GRAD_W'(err[q].re) * GRAD_W'(win[q][k].im);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NTAPS; k++) begin : g_sva_tap
+    // The three-product form gives exactly the plain gradient
+    a_lane_grad :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (filled_q >= 4'd2) |-> (grad_re_q[k] == $past(plain_re[k], 2))
+                           && (grad_im_q[k] == $past(plain_im[k], 2)));
+
+    // Rounding and saturation never turn the sign of a gradient part
+    a_lane_sign :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (filled_q >= 4'd3) |-> (inc[k].re[MTAP_W-1] ? $past(grad_re_q[k] < 0) : 1'b1)
+                           && (inc[k].im[MTAP_W-1] ? $past(grad_im_q[k] < 0) : 1'b1));
+  end
+`endif
 
 endmodule

@@ -9,6 +9,10 @@ module osd_upd_out
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
     input logic clk,
+    // Reset gates the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Product taps of the two filters of this output and the sums of their
     // parts, [input][tap]
@@ -78,6 +82,7 @@ module osd_upd_out
         .SUM_W (SUM_W)
     ) u_sum (
         .clk  (clk),
+        .rst_n(rst_n),
         .terms(term_q[part]),
         .sum  (out_sum[part])
     );
@@ -87,5 +92,53 @@ module osd_upd_out
     y.re <= sat16_from(40'(out_sum[0] >>> 8));
     y.im <= sat16_from(40'(out_sum[1] >>> 8));
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned LAT = 3 + NS;
+
+  logic [3:0] filled_q;
+  cg_t        plain_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (filled_q != '1) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  // Output from the four-product complex form
+  always_comb begin
+    logic signed [39:0] acc_re;
+    logic signed [39:0] acc_im;
+    acc_re = '0;
+    acc_im = '0;
+    for (int unsigned k = 0; k < NTAPS; k++) begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        acc_re = acc_re + 40'(tap[i][k].re) * 40'(win[i][k].re) - 40'(tap[i][k].im) * 40'(win[i][k].im);
+        acc_im = acc_im + 40'(tap[i][k].re) * 40'(win[i][k].im) + 40'(tap[i][k].im) * 40'(win[i][k].re);
+      end
+    end
+    plain_y.re = sat16_from(acc_re >>> 8);
+    plain_y.im = sat16_from(acc_im >>> 8);
+  end
+
+  // The pre-added operand is the sum of the tap parts
+  for (genvar i = 0; i < 2; i++) begin : g_sva_input
+    for (genvar k = 0; k < NTAPS; k++) begin : g_tap
+      a_out_tap_sum :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (filled_q != '0) |-> (tap_sum[i][k] == gsum_t'(tap[i][k].re) + gsum_t'(tap[i][k].im)));
+    end
+  end
+
+  // The three-product form gives exactly the plain output
+  a_out_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(filled_q) >= LAT) |-> (y == $past(plain_y, LAT)));
+`endif
 
 endmodule

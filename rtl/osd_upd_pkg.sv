@@ -37,6 +37,23 @@ package osd_upd_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Product with a tap offset, shifted adds of the constant's bits
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [39:0] scale_offset(input logic signed [39:0] value,
+                                                      input int offset);
+    logic signed [39:0] sum;
+    int unsigned        magnitude;
+    magnitude = (offset < 0) ? -offset : offset;
+    sum = '0;
+    for (int unsigned b = 0; b < 5; b++) begin
+      if (magnitude[b]) begin
+        sum = sum + (value <<< b);
+      end
+    end
+    return (offset < 0) ? -sum : sum;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Saturation
   // ---------------------------------------------------------------------------
   function automatic g_t sat16_from(input logic signed [39:0] value);

@@ -154,6 +154,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_re (
         .clk  (clk),
+        .rst_n(rst_n),
         .terms(dc_re_terms),
         .sum  (dc_re_sum)
     );
@@ -164,6 +165,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_im (
         .clk  (clk),
+        .rst_n(rst_n),
         .terms(dc_im_terms),
         .sum  (dc_im_sum)
     );
@@ -194,6 +196,7 @@ module osd_upd_post
         .SUM_W (ACC_W)
     ) u_acc (
         .clk  (clk),
+        .rst_n(rst_n),
         .terms(sq_q[k]),
         .sum  (acc[k])
     );
@@ -205,7 +208,7 @@ module osd_upd_post
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NTAPS; k++) begin
-      mom_q[k] <= mom_t'(k - CENTRE) * mom_t'(acc[k]);
+      mom_q[k] <= mom_t'(scale_offset(40'(acc[k]), k - CENTRE));
       acc_q[k] <= acc[k];
     end
   end
@@ -219,6 +222,7 @@ module osd_upd_post
       .SUM_W (MSUM_W)
   ) u_moment (
       .clk  (clk),
+      .rst_n(rst_n),
       .terms(mom_q),
       .sum  (moment)
   );
@@ -229,6 +233,7 @@ module osd_upd_post
       .SUM_W (ASUM_W)
   ) u_total (
       .clk  (clk),
+      .rst_n(rst_n),
       .terms(acc_q),
       .sum  (total)
   );
@@ -286,5 +291,57 @@ module osd_upd_post
   assign rpt_dc      = dc_q[STAGES];
   assign rpt_energy  = energy_q[STAGES];
   assign rpt_updates = updates_q[STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int CENT_MAX = 64 * ((CENTRE > int'(NTAPS) - 1 - CENTRE) ? CENTRE
+                                                                       : int'(NTAPS) - 1 - CENTRE);
+
+  // Starts of the last STAGES cycles, without the drops
+  logic [STAGES:1]            started_q;
+  logic [STAGES:1][CTX_W-1:0] started_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q     <= '0;
+      started_ctx_q <= '0;
+    end else begin
+      started_q[1]     <= start_valid;
+      started_ctx_q[1] <= start_ctx;
+      for (int unsigned s = 2; s <= STAGES; s++) begin
+        started_q[s]     <= started_q[s-1];
+        started_ctx_q[s] <= started_ctx_q[s-1];
+      end
+    end
+  end
+
+  // A load and a report follow a start of the same context
+  a_post_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_valid |-> started_q[S_TAP] && (load_ctx == started_ctx_q[S_TAP]));
+
+  a_post_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_valid |-> started_q[STAGES] && (rpt_ctx == started_ctx_q[STAGES]));
+
+  // A clear drops the load and report of its context
+  for (genvar c = 0; c < CFG.nsc; c++) begin : g_sva_ctx
+    a_post_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clear[c] |=> !(load_valid && (load_ctx == CTX_W'(c))));
+  end
+
+  // The divider leaves a remainder below the divisor
+  a_post_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_valid && !zero_q[QBITS] |-> (rem_q[QBITS] < REM_W'(den_q[QBITS])));
+
+  // The centroid lies within the taps
+  a_post_centroid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_valid |-> (rpt_centroid <= CENT_W'(CENT_MAX)) && (rpt_centroid >= -CENT_W'(CENT_MAX)));
+`endif
 
 endmodule

@@ -7,6 +7,10 @@ module osd_upd_rot
   import osd_upd_pkg::*;
 (
     input logic clk,
+    // Reset gates the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Table index of the tap, registered in T + 1
     input logic [7:0] idx,
@@ -81,5 +85,46 @@ module osd_upd_rot
       rotated[f].im = sat24_from(40'(im_q[f]) >>> 6);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic      [3:0] filled_q;
+  logic      [7:0] idx_d_q;
+  osd_mtap_t [3:0] plain;
+
+  always_ff @(posedge clk) begin
+    idx_d_q <= idx;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (filled_q != '1) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  // Rotation by the four-product form, table read one cycle before the taps
+  always_comb begin
+    trig_t cosine;
+    trig_t sine;
+    cosine = COS_TABLE[idx_d_q];
+    sine   = SIN_TABLE[idx_d_q];
+    for (int unsigned f = 0; f < 4; f++) begin
+      logic signed [39:0] tap_re;
+      logic signed [39:0] tap_im;
+      tap_re = 40'(taps[f].re >>> 8);
+      tap_im = 40'(taps[f].im >>> 8);
+      plain[f].re = sat24_from((tap_re * 40'(cosine) + tap_im * 40'(sine)) >>> 6);
+      plain[f].im = sat24_from((tap_im * 40'(cosine) - tap_re * 40'(sine)) >>> 6);
+    end
+  end
+
+  a_rot_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (filled_q >= 4'd2) |-> (rotated == $past(plain)));
+`endif
 
 endmodule

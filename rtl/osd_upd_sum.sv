@@ -10,6 +10,10 @@ module osd_upd_sum
     parameter int unsigned SUM_W = 20
 ) (
     input  logic                                clk,
+    // Reset gates the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [TERMS-1:0][TERM_W-1:0] terms,
     output logic signed [SUM_W-1:0]             sum
 );
@@ -62,5 +66,34 @@ module osd_upd_sum
   end
 
   assign sum = g_level[LEVELS].value[0];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Cycles since reset, saturating, so that $past reaches filled stages only
+  logic [3:0] filled_q;
+  logic signed [SUM_W-1:0] total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (filled_q != '1) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    total = '0;
+    for (int unsigned i = 0; i < TERMS; i++) begin
+      total = total + SUM_W'($signed(terms[i]));
+    end
+  end
+
+  // The tree gives the plain sum of its terms LEVELS cycles later
+  a_sum_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(filled_q) >= LEVELS) |-> (sum == $past(total, LEVELS)));
+`endif
 
 endmodule

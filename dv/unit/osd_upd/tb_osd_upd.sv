@@ -188,6 +188,8 @@ module tb_osd_upd;
     post_ev                    posts          [  $];
     longint                    cycle;
     int                        updates_issued;
+    int                        rows_delayed;
+    int                        rows_advanced;
 
     // Registered outputs, visible in the next cycle
     osd_upd_rpt_t              rpt_o          [NSC];
@@ -232,6 +234,8 @@ module tb_osd_upd;
       posts.delete();
       cycle = 0;
       updates_issued = 0;
+      rows_delayed = 0;
+      rows_advanced = 0;
     endfunction
 
     // One update, section 6
@@ -329,6 +333,7 @@ module tb_osd_upd;
       bit     clr      [NSC];
       bit     exec     [NSC];
       bit     exec_freq[NSC];
+      bit     late     [NSC];
       bit     land     [NSC];
       flight  landing  [NSC];
       bit     issue;
@@ -344,6 +349,8 @@ module tb_osd_upd;
         clr[c]       = ctl_in[c].clear;
         exec[c]      = 0;
         exec_freq[c] = 0;
+        // Held centroid as visible in this cycle, before this cycle's report
+        late[c]      = $signed(tr_o[c].centroid) > 0;
         land[c]      = 0;
         landing[c]   = null;
         p0_ev[c]     = null;
@@ -585,12 +592,22 @@ module tb_osd_upd;
               wi[3][k] = (k <= 2 * C) ? sat(-si[0][2*C-k], 24) : 0;
             end
           end
-          for (int row = 0; row < 2; row++) begin
-            if (p_shift[c][row]) begin
-              for (int f = 2 * row; f < 2 * row + 2; f++) begin
+          // The early row is delayed, or the other row advanced after a late centroid
+          for (int early = 0; early < 2; early++) begin
+            if (p_shift[c][early] && !late[c]) begin
+              rows_delayed++;
+              for (int f = 2 * early; f < 2 * early + 2; f++) begin
                 for (int k = N - 1; k >= 0; k--) begin
                   wr[f][k] = (k >= 2) ? wr[f][k-2] : 0;
                   wi[f][k] = (k >= 2) ? wi[f][k-2] : 0;
+                end
+              end
+            end else if (p_shift[c][early]) begin
+              rows_advanced++;
+              for (int f = 2 - 2 * early; f < 4 - 2 * early; f++) begin
+                for (int k = 0; k < N; k++) begin
+                  wr[f][k] = (k < N - 2) ? wr[f][k+2] : 0;
+                  wi[f][k] = (k < N - 2) ? wi[f][k+2] : 0;
                 end
               end
             end
@@ -1170,7 +1187,10 @@ module tb_osd_upd;
         "random: %0d cycles, %0d updates, %0d reports, %0d loads, %0d commands, %0d apply-frequency, %0d errors",
         total_cycles, model.updates_issued, slot_done_seen, loads_seen, cmd_done_seen,
         freq_done_seen, errors);
-    if (model.updates_issued < 1000 || slot_done_seen < 500 || freq_done_seen < 5) begin
+    $display("random: %0d rows delayed, %0d rows advanced", model.rows_delayed,
+             model.rows_advanced);
+    if (model.updates_issued < 1000 || slot_done_seen < 500 || freq_done_seen < 5
+        || model.rows_delayed < 5 || model.rows_advanced < 5) begin
       $display("random run made too little traffic");
       errors++;
     end
