@@ -225,8 +225,8 @@ capture for the rest of the slot. Windows of other
 contexts, and windows of ``d`` outside slot ``m``, are not captured. The
 engine holds ``LEAD + 1`` slot buffers, the ``LEAD`` decided slots and the
 slot being served, because every window must wait ``PAIR_LAT`` cycles for
-its reference. The windows are kept in a RAM and the tags and references in
-flip-flops (section 4.5).
+its reference. The tags and references of the ``LEAD + 1`` buffers are kept
+in flip-flops and the windows in a RAM of ``LEAD`` banks (section 4.5).
 
 4.2 Pairing
 -----------
@@ -268,18 +268,25 @@ entry's update cycle, and the entry is then dropped.
 -----------
 
 The windows of all slot buffers share one 1R1W RAM, ``osd_ram_1r1w``, with
-one word per entry at address ``{bank, i}``. A word is the whole window of
-``80 N`` bits, and the RAM has ``(LEAD + 1) x 2^ceil(log2(SC))`` words. The
-capture writes at most one word per cycle into the bank being filled. An
-update issued in cycle ``t`` reads its word in ``t``, and the read data
-arrives in ``t + 1``, the cycle of the output products (section 5.2). The
-RAM output register therefore takes the place of the first window register
-of the update pipeline, and nothing changes at the ports. The served bank
-is never the bank being filled, so a read never meets a write of the same
-word. The beat index, NCO epoch, ``framed`` and paired bits and the
-references stay in flip-flops, because pairing compares the tags of every
-entry in every cycle and a reference can be stored up to the cycle before
-its update.
+one word per entry at address ``{RAM bank, i}``. A word is the whole window
+of ``80 N`` bits, and the RAM has ``LEAD x 2^ceil(log2(SC))`` words. RAM
+banks are handed out in turn at every slot start, so the slot captured in
+slot ``m`` for slot ``m + LEAD`` uses the RAM bank of the slot served in
+slot ``m``. ``LEAD`` must be at least 2, which an elaboration check
+enforces.
+
+A captured window is registered and written one cycle later, so at most one
+word is written per cycle. An update issued in slot cycle ``i`` reads entry
+``i`` in that cycle, and the read data arrives one cycle later, in the cycle
+of the output products (section 5.2). The RAM output register therefore
+takes the place of the first window register of the update pipeline, and
+nothing changes at the ports. Entry ``i`` of the new slot is captured in
+slot cycle ``i`` or later and written one cycle after that, so every entry
+of the served slot is read before it is overwritten, and a read never meets
+a write of the same word. The beat index, NCO epoch, ``framed`` and paired
+bits and the references stay in flip-flops for all ``LEAD + 1`` buffers,
+because pairing compares the tags of every entry in every cycle and a
+reference can be stored up to the cycle before its update.
 
 The layout flow takes a memory of more than 4,096 bits only as a macro.
 With ``OSD_RAM_MACRO`` defined, ``osd_ram_1r1w`` places the register-file
@@ -314,13 +321,13 @@ macro's LEF and LIB files in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
      - Word width
      - Macros
    * - default (``N = 11``, ``SC = 16``, ``LEAD = 4``)
-     - 80
+     - 64
      - 880
-     - 14 ``fakeregfile_128x64``
+     - 14 ``fakeregfile_64x64``
    * - reduced (``N = 7``, ``SC = 16``, ``LEAD = 4``)
-     - 80
+     - 64
      - 560
-     - 9 ``fakeregfile_128x64``
+     - 9 ``fakeregfile_64x64``
 
 Without ``OSD_RAM_MACRO`` the wrapper is a behavioral model. Simulation and
 the proofs use it, and ``make synth-unit`` maps it to flip-flops and lists
@@ -762,6 +769,39 @@ The module carries the assertions below.
    * - ``a_buf_count``
      - a slot buffer never holds more than ``SC`` entries
    * - ``a_read_bank``
-     - the window RAM is never read in the bank being filled
+     - the tag bank being filled is never read
+   * - ``a_read_ahead``
+     - a read of the RAM bank being captured is of an entry not yet captured
    * - ``a_no_read_during_write``
      - in ``osd_ram_1r1w``, no read of the word written in the same cycle
+   * - ``a_cmd_idle``, ``a_cmd_spike``
+     - in ``osd_upd_cmd``, the taps pass unchanged without a command, and an
+       ``init`` alone leaves the two spikes and nothing else
+   * - ``a_cmd_delay_edge``, ``a_cmd_advance_edge``, ``a_cmd_direction``
+     - a delayed row has taps 0 and 1 zero, an advanced row taps ``N-2`` and
+       ``N-1``, and the early row is delayed unless the centroid is late
+   * - ``a_out_tap_sum``, ``a_out_plain``
+     - in ``osd_upd_out``, the pre-added tap operand is the sum of the tap
+       parts, and ``y`` equals the four-product form of section 6.1
+   * - ``a_err_dd``, ``a_err_dist_range``
+     - in ``osd_upd_err``, the DD error is ``sat_16(16 r - y)`` of its
+       output, and the CMA and RDE energy term is real and at most
+       ``RC_QPSK / 32``
+   * - ``a_lane_grad``, ``a_lane_sign``
+     - in ``osd_upd_lane``, the gradient equals the four-product form of
+       section 6.3, and the step never turns the sign of a gradient part
+   * - ``a_grad_land_issue``, ``a_grad_flush``, ``a_grad_energy_zero``
+     - in ``osd_upd_grad``, every landing was issued ``L`` cycles before for
+       its context, a flush of ``c`` stops every landing of ``c`` for ``L``
+       cycles, and a zero error gives a zero energy term
+   * - ``a_rot_plain``
+     - in ``osd_upd_rot``, the rotation equals the four-product form of
+       section 7.4
+   * - ``a_post_load``, ``a_post_report``, ``a_post_clear``
+     - in ``osd_upd_post``, a load and a report follow a start of their
+       context, and a clear drops the load of its context
+   * - ``a_post_remainder``, ``a_post_centroid_range``
+     - the divider remainder is below the divisor, and the centroid lies
+       within ``64`` times the largest tap offset from ``C``
+   * - ``a_sum_total``
+     - in ``osd_upd_sum``, the tree gives the plain sum of its terms
