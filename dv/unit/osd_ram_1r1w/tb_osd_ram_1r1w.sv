@@ -13,7 +13,7 @@ module tb_osd_ram_1r1w;
   // and one RAM small enough to stay in flops
   localparam int CONFIGS = 6;
   localparam int WIDTHS[CONFIGS] = '{560, 880, 62, 124, 248, 32};
-  localparam int DEPTHS[CONFIGS] = '{80, 80, 128, 64, 32, 32};
+  localparam int DEPTHS[CONFIGS] = '{64, 64, 128, 64, 32, 32};
   localparam int CYCLES = 4000;
 
   logic clk = 1'b0;
@@ -166,14 +166,14 @@ module tb_osd_ram_1r1w;
   logic [63:0] last_slice_128x64;
   logic [63:0] last_slice_64x64;
   logic [45:0] last_slice_32x46;
-  assign last_slice_128x64 = g_cfg[0].u_ram.g_macro.g_slice[8].g_128x64.u_macro.rdata_out;
-  assign last_slice_64x64  = g_cfg[3].u_ram.g_macro.g_slice[1].g_64x64.u_macro.rdata_out;
+  assign last_slice_128x64 = g_cfg[2].u_ram.g_macro.g_slice[0].g_128x64.u_macro.rdata_out;
+  assign last_slice_64x64  = g_cfg[1].u_ram.g_macro.g_slice[13].g_64x64.u_macro.rdata_out;
   assign last_slice_32x46  = g_cfg[4].u_ram.g_macro.g_slice[5].g_32x46.u_macro.rdata_out;
 
   initial begin
     wait (done == CONFIGS + 1);
-    if (last_slice_128x64[47:0] !== g_cfg[0].rd_data[559:512]
-        || last_slice_64x64[59:0] !== g_cfg[3].rd_data[123:64]
+    if (last_slice_128x64[61:0] !== g_cfg[2].rd_data[61:0]
+        || last_slice_64x64[47:0] !== g_cfg[1].rd_data[879:832]
         || last_slice_32x46[17:0] !== g_cfg[4].rd_data[247:230]) begin
       $display("read data not taken from the macros");
       errors++;
