@@ -941,13 +941,20 @@ through the proportional path alone with one context acquiring, and the
 integrator removes it with a time constant of about 330 reports (8,400
 cycles).
 
-The figures above leave out the engine's own tap response, which lags the
-timing by the time the taps take to follow it. Note that this lag lowers
-the margins. With a first-order tap response of 1,024 cycles
-(``--tap-lag 1024``) the phase margins fall to 44, 34 and 18 degrees in
-the order of the table. A slower setting such as ``cent_kp`` = 5 and
-``cent_ki`` = 11 keeps a damping of one in tracking and gives 59, 53 and 36
-degrees with that lag, at half the learning speed.
+The figures above leave out the engine's own tap response, the time the
+taps take to follow a timing change. It was measured on the floating-point
+receiver by ``dv/unit/osd_upd/tap_response.py``, which moves the timing of
+``dgd_half_psp0`` subcarrier 0 (P = 8) by a quarter sample 4,096 cycles
+after TRACK and then holds the timing loops. In the 35,584 cycles that
+followed, the energy centroid of the taps moved by at most 0.021 tap, so a
+first-order tap response takes at least 430,000 cycles. With that lag
+(``--tap-lag 430000``) the phase margins are -65, -59 and -51 degrees in
+the order of the table, and ``cent_kp`` = 5 with ``cent_ki`` = 11 gives -57,
+-51 and -42 degrees. A slower tap response lowers them further. The
+centroid path is therefore not a stable loop of its own at these gains,
+because a centroid that the taps do not follow keeps driving the integrator.
+It can only act as a small correction while the clock-tone detector holds
+the timing.
 
 12 Reset and clear
 ==================
