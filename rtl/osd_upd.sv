@@ -53,6 +53,8 @@ module osd_upd
   localparam int unsigned LAND_LAT = 12 + NS;
   localparam int unsigned POST_DLY = SC + LAND_LAT;
   localparam int CENTRE = 2 * (NTAPS / 4);
+  // Middle of the span from the centre tap, Q5.6 like the centroid
+  localparam int MIDDLE_OFFSET = 64 * ((int'(NTAPS) - 1) / 2 - CENTRE);
   localparam int unsigned PAIR_LAT = MIMO_LAT + CPR_LAT + (15 + CFG.p - 1) / CFG.p;
 
 
@@ -114,6 +116,29 @@ module osd_upd
   logic     [    MAX_NSC-1:0][            7:0] landed_q;
   pend_t    [    MAX_NSC-1:0]                  pend_q;
   logic     [    MAX_NSC-1:0][      NCO_W-1:0] pend_word_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertion enable of the datapath
+  // ---------------------------------------------------------------------------
+  // The datapath stages have no reset, so their assertions wait until every
+  // stage holds values computed after time zero
+  logic settled;
+
+`ifndef SYNTHESIS
+  logic [3:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (settle_q != '1) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = rst_n && (settle_q == '1);
+`else
+  assign settled = 1'b0;
+`endif
 
   // ---------------------------------------------------------------------------
   // Capture and pairing
@@ -238,6 +263,7 @@ module osd_upd
   ) u_grad (
       .clk        (clk),
       .rst_n      (rst_n),
+      .settled    (settled),
       .issue_valid(issue_valid),
       .issue_ctx  (slot_ctx),
       .issue_mode (issue_mode),
@@ -339,7 +365,7 @@ module osd_upd
 
     osd_upd_rot u_rot (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .settled(settled),
         .idx    (rot_idx_q[k]),
         .taps   (column),
         .rotated(rotated)
@@ -481,6 +507,7 @@ module osd_upd
   ) u_post (
       .clk          (clk),
       .rst_n        (rst_n),
+      .settled      (settled),
       .start_valid  (post_start),
       .start_ctx    (post_ctx),
       .start_taps   (mtap[post_ctx]),
@@ -507,7 +534,7 @@ module osd_upd
   osd_tr_ctl_t  [NSC-1:0] tr_q;
 
   for (genvar c = 0; c < NSC; c++) begin : g_out
-    assign cent_late[c] = ~tr_q[c].centroid[CENT_W-1] & (tr_q[c].centroid != '0);
+    assign cent_late[c] = $signed(tr_q[c].centroid) > $signed(CENT_W'(MIDDLE_OFFSET));
     assign load[c] = load_valid & (load_ctx == CTX_W'(c)) & ~clear_all[c] & bank_rsp[c].load_ok;
 
     always_comb begin

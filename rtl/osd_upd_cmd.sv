@@ -18,7 +18,7 @@ module osd_upd_cmd
     input logic       odd,
     input logic       orth,
     input logic [1:0] shift_row,
-    // Held tap centroid after the centre tap
+    // Held tap centroid past the middle of the span
     input logic       late,
 
     input  osd_mtap_t [3:0][CFG.ntaps-1:0] taps,

@@ -582,7 +582,10 @@ symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
 
 Bit ``r`` of ``shift_row`` names row ``r`` as one symbol early (bit 0 row X,
 bit 1 row Y). The direction is taken from ``m``, the value of
-``tr_ctl[c].centroid`` visible in cycle ``T`` (section 8.4), as listed below.
+``tr_ctl[c].centroid`` visible in cycle ``T`` (section 8.4), against the
+middle of the span ``D = 64 ((N - 1) / 2 - C)`` in the same Q5.6 units
+(64 for ``N = 4k + 3`` such as 7 and 11, 0 for ``N = 4k + 1``), as listed
+below.
 A row is delayed by ``h_f[k] = h_f[k-2]`` for ``k >= 2`` with taps 0 and 1
 zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
 ``N-2`` and ``N-1`` zero, for both filters ``f`` of the row.
@@ -591,8 +594,8 @@ zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
    :header-rows: 1
 
    * - ``shift_row``
-     - ``m <= 0``
-     - ``m > 0``
+     - ``m <= D``
+     - ``m > D``
    * - ``01``
      - row X delayed
      - row Y advanced
@@ -605,10 +608,12 @@ zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
 
 The early row sits about two taps before the late one, and ``m`` is the
 energy-weighted mean of the two row centroids. Delaying the early row leaves
-both rows near ``m + 1`` and advancing the late row leaves both near
-``m - 1``, so the sign of ``m`` picks the outcome nearer ``C`` and the pair is
-recentred by one tap. A tie (``m = 0``, which includes the zero report
-after a clear) delays the early row. The centroid held in ``T`` comes
+both rows near ``m + 1`` tap and advancing the late row leaves both near
+``m - 1``, so comparing ``m`` with ``D`` picks the outcome nearer the middle
+of the span, tap ``(N - 1) / 2``. The middle is used rather than ``C``
+because ``C`` lies one tap before it at ``N = 4k + 3``, and an advance from
+``C`` leaves a row on tap 0 of a 7-tap span. A tie (``m = D``) delays the
+early row. The centroid held in ``T`` comes
 from the last report of ``c`` and does not see an ``init`` or ``orth`` of the
 same execution.
 

@@ -349,8 +349,9 @@ module tb_osd_upd;
         clr[c]       = ctl_in[c].clear;
         exec[c]      = 0;
         exec_freq[c] = 0;
-        // Held centroid as visible in this cycle, before this cycle's report
-        late[c]      = $signed(tr_o[c].centroid) > 0;
+        // Held centroid as visible in this cycle, before this cycle's report,
+        // against the middle of the span
+        late[c]      = $signed(tr_o[c].centroid) > 64 * ((N - 1) / 2 - C);
         land[c]      = 0;
         landing[c]   = null;
         p0_ev[c]     = null;
