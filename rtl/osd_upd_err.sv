@@ -7,9 +7,9 @@ module osd_upd_err
   import osd_upd_pkg::*;
 (
     input logic clk,
-    // Reset gates the assertions only
+    // Assertions on, every stage filled since time zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic rst_n,
+    input logic settled,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Output and reference of stage S_Y
@@ -128,17 +128,7 @@ module osd_upd_err
   localparam int unsigned LAT = S_ERRP + 1;
   // The distance is largest for an output of zero power on the QPSK radius
   localparam logic signed [G_W-1:0] DIST_MAX = G_W'(RC_QPSK >>> 5);
-
-  logic [3:0] filled_q;
   cg_t        dd_err;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filled_q <= '0;
-    end else if (filled_q != '1) begin
-      filled_q <= filled_q + 1'b1;
-    end
-  end
 
   always_comb begin
     dd_err.re = sat16_from(40'(dd_ref.re) * 40'sd16 - 40'(y.re));
@@ -147,13 +137,13 @@ module osd_upd_err
 
   // DD error of the output and reference LAT cycles before
   a_err_dd :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(filled_q) >= LAT) && $past(dd) |-> (err == $past(dd_err, LAT)) && (nrg == err));
+  assert property (@(posedge clk) disable iff (!settled)
+    $past(dd) |-> (err == $past(dd_err, LAT)) && (nrg == err));
 
   // The CMA and RDE energy term is a real distance below the largest radius
   a_err_dist_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(filled_q) >= LAT) && !$past(dd) |->
+  assert property (@(posedge clk) disable iff (!settled)
+    !$past(dd) |->
       (nrg.im == '0) && (nrg.re <= DIST_MAX));
 `endif
 

@@ -10,6 +10,10 @@ module osd_upd_grad
 ) (
     input logic clk,
     input logic rst_n,
+    // Assertions of the datapath, every stage filled since time zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic settled,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Issue
     input logic                                 issue_valid,
@@ -137,7 +141,7 @@ module osd_upd_grad
           .CFG(CFG)
       ) u_out (
           .clk    (clk),
-          .rst_n  (rst_n),
+          .settled(settled),
           .tap    (tap_q[2*o+1:2*o]),
           .tap_sum(tap_sum_q[2*o+1:2*o]),
           .win    (read_win[q]),
@@ -146,7 +150,7 @@ module osd_upd_grad
 
       osd_upd_err u_err (
           .clk   (clk),
-          .rst_n (rst_n),
+          .settled(settled),
           .y     (y[q][o]),
           .dd_ref(ref_q[S_Y][q][o]),
           .rde   (mode_q[S_POW] == MODE_RDE),
@@ -176,7 +180,7 @@ module osd_upd_grad
         .CFG(CFG)
     ) u_lane (
         .clk  (clk),
-        .rst_n(rst_n),
+        .settled(settled),
         .err  (lane_err),
         .win  (lane_win),
         .step (step_q[S_GSUM]),

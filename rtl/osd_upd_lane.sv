@@ -9,9 +9,9 @@ module osd_upd_lane
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
     input logic clk,
-    // Reset gates the assertions only
+    // Assertions on, every stage filled since time zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic rst_n,
+    input logic settled,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Error of the filter output and window of the filter input, [pick]
@@ -93,17 +93,8 @@ module osd_upd_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic  [          3:0] filled_q;
   grad_t [NTAPS-1:0] plain_re;
   grad_t [NTAPS-1:0] plain_im;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filled_q <= '0;
-    end else if (filled_q != '1) begin
-      filled_q <= filled_q + 1'b1;
-    end
-  end
 
   // Gradient from the four-product form of e times conj(x)
   always_comb begin
@@ -122,14 +113,14 @@ module osd_upd_lane
   for (genvar k = 0; k < NTAPS; k++) begin : g_sva_tap
     // The three-product form gives exactly the plain gradient
     a_lane_grad :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (filled_q >= 4'd2) |-> (grad_re_q[k] == $past(plain_re[k], 2))
+    assert property (@(posedge clk) disable iff (!settled)
+      (grad_re_q[k] == $past(plain_re[k], 2))
                            && (grad_im_q[k] == $past(plain_im[k], 2)));
 
     // Rounding and saturation never turn the sign of a gradient part
     a_lane_sign :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (filled_q >= 4'd3) |-> (inc[k].re[MTAP_W-1] ? $past(grad_re_q[k] < 0) : 1'b1)
+    assert property (@(posedge clk) disable iff (!settled)
+      (inc[k].re[MTAP_W-1] ? $past(grad_re_q[k] < 0) : 1'b1)
                            && (inc[k].im[MTAP_W-1] ? $past(grad_im_q[k] < 0) : 1'b1));
   end
 `endif

@@ -9,9 +9,9 @@ module osd_upd_out
     parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
     input logic clk,
-    // Reset gates the assertions only
+    // Assertions on, every stage filled since time zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic rst_n,
+    input logic settled,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Product taps of the two filters of this output and the sums of their
@@ -82,7 +82,7 @@ module osd_upd_out
         .SUM_W (SUM_W)
     ) u_sum (
         .clk  (clk),
-        .rst_n(rst_n),
+        .settled(settled),
         .terms(term_q[part]),
         .sum  (out_sum[part])
     );
@@ -98,17 +98,7 @@ module osd_upd_out
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam int unsigned LAT = 3 + NS;
-
-  logic [3:0] filled_q;
   cg_t        plain_y;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filled_q <= '0;
-    end else if (filled_q != '1) begin
-      filled_q <= filled_q + 1'b1;
-    end
-  end
 
   // Output from the four-product complex form
   always_comb begin
@@ -130,15 +120,15 @@ module osd_upd_out
   for (genvar i = 0; i < 2; i++) begin : g_sva_input
     for (genvar k = 0; k < NTAPS; k++) begin : g_tap
       a_out_tap_sum :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (filled_q != '0) |-> (tap_sum[i][k] == gsum_t'(tap[i][k].re) + gsum_t'(tap[i][k].im)));
+      assert property (@(posedge clk) disable iff (!settled)
+        (tap_sum[i][k] == gsum_t'(tap[i][k].re) + gsum_t'(tap[i][k].im)));
     end
   end
 
   // The three-product form gives exactly the plain output
   a_out_plain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(filled_q) >= LAT) |-> (y == $past(plain_y, LAT)));
+  assert property (@(posedge clk) disable iff (!settled)
+    (y == $past(plain_y, LAT)));
 `endif
 
 endmodule

@@ -10,6 +10,10 @@ module osd_upd_post
 ) (
     input logic clk,
     input logic rst_n,
+    // Assertions of the adder trees, every stage filled since time zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic settled,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Post-slot start, cycle P0
     input logic                                    start_valid,
@@ -154,7 +158,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_re (
         .clk  (clk),
-        .rst_n(rst_n),
+        .settled(settled),
         .terms(dc_re_terms),
         .sum  (dc_re_sum)
     );
@@ -165,7 +169,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_im (
         .clk  (clk),
-        .rst_n(rst_n),
+        .settled(settled),
         .terms(dc_im_terms),
         .sum  (dc_im_sum)
     );
@@ -196,7 +200,7 @@ module osd_upd_post
         .SUM_W (ACC_W)
     ) u_acc (
         .clk  (clk),
-        .rst_n(rst_n),
+        .settled(settled),
         .terms(sq_q[k]),
         .sum  (acc[k])
     );
@@ -222,7 +226,7 @@ module osd_upd_post
       .SUM_W (MSUM_W)
   ) u_moment (
       .clk  (clk),
-      .rst_n(rst_n),
+      .settled(settled),
       .terms(mom_q),
       .sum  (moment)
   );
@@ -233,7 +237,7 @@ module osd_upd_post
       .SUM_W (ASUM_W)
   ) u_total (
       .clk  (clk),
-      .rst_n(rst_n),
+      .settled(settled),
       .terms(acc_q),
       .sum  (total)
   );

@@ -7,9 +7,9 @@ module osd_upd_rot
   import osd_upd_pkg::*;
 (
     input logic clk,
-    // Reset gates the assertions only
+    // Assertions on, every stage filled since time zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic rst_n,
+    input logic settled,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Table index of the tap, registered in T + 1
@@ -90,20 +90,11 @@ module osd_upd_rot
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic      [3:0] filled_q;
   logic      [7:0] idx_d_q;
   osd_mtap_t [3:0] plain;
 
   always_ff @(posedge clk) begin
     idx_d_q <= idx;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filled_q <= '0;
-    end else if (filled_q != '1) begin
-      filled_q <= filled_q + 1'b1;
-    end
   end
 
   // Rotation by the four-product form, table read one cycle before the taps
@@ -123,8 +114,8 @@ module osd_upd_rot
   end
 
   a_rot_plain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (filled_q >= 4'd2) |-> (rotated == $past(plain)));
+  assert property (@(posedge clk) disable iff (!settled)
+    (rotated == $past(plain)));
 `endif
 
 endmodule

@@ -10,9 +10,9 @@ module osd_upd_sum
     parameter int unsigned SUM_W = 20
 ) (
     input  logic                                clk,
-    // Reset gates the assertions only
+    // Assertions on, every stage filled since time zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                rst_n,
+    input  logic                                settled,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [TERMS-1:0][TERM_W-1:0] terms,
     output logic signed [SUM_W-1:0]             sum
@@ -72,16 +72,7 @@ module osd_upd_sum
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Cycles since reset, saturating, so that $past reaches filled stages only
-  logic [3:0] filled_q;
   logic signed [SUM_W-1:0] total;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filled_q <= '0;
-    end else if (filled_q != '1) begin
-      filled_q <= filled_q + 1'b1;
-    end
-  end
 
   always_comb begin
     total = '0;
@@ -92,8 +83,8 @@ module osd_upd_sum
 
   // The tree gives the plain sum of its terms LEVELS cycles later
   a_sum_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(filled_q) >= LEVELS) |-> (sum == $past(total, LEVELS)));
+  assert property (@(posedge clk) disable iff (!settled)
+    (sum == $past(total, LEVELS)));
 `endif
 
 endmodule
