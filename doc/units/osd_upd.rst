@@ -335,11 +335,15 @@ it in ``memories.txt``, so a flip-flop count from that target includes the
 RAM. The register files leave a word undefined when it is read in the cycle
 it is written, so the model asserts that this never happens.
 
-The flip-flops of the engine at the default build are listed below. They are
-the ``$dff`` bits of a Yosys elaboration of ``osd_upd`` with ``proc``,
-``flatten``, ``opt`` and ``memory -nomap``, so the window RAM is counted as
-memory. This count is not a make target, and ``make synth-unit
-UNIT=osd_upd`` has not been run to the end.
+The flip-flops of the engine at the default build are listed below. The
+80-word RAM figures are the ``$dff`` bits of a Yosys elaboration of
+``osd_upd`` with ``proc``, ``flatten``, ``opt`` and ``memory -nomap``, so the
+window RAM is counted as memory. The 64-word figures are derived from them
+by adding the 899 bits of the write register (880 data, 6 address, 1
+enable), the RAM bank of every tag bank (10) and the RAM bank pointer (2),
+and by removing 16 words of RAM. They were not elaborated again. Neither
+count is a make target, and ``make synth-unit UNIT=osd_upd`` has not been
+run to the end.
 
 .. list-table:: Engine flip-flops, default build
    :header-rows: 1
@@ -347,12 +351,18 @@ UNIT=osd_upd`` has not been run to the end.
    * - Storage of the windows
      - Flip-flop bits
      - RAM bits
-   * - flip-flops
+   * - flip-flops, 80 words (elaborated)
      - 144,471
      - 0
-   * - RAM
+   * - RAM, 80 words (elaborated)
      - 73,191
      - 70,400
+   * - flip-flops, 64 words (derived)
+     - 131,290
+     - 0
+   * - RAM, 64 words (derived)
+     - 74,090
+     - 56,320
 
 5 Slot service
 ==============
