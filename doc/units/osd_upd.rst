@@ -595,8 +595,7 @@ bit 1 row Y). The direction is taken from ``m``, the value of
 ``tr_ctl[c].centroid`` visible in cycle ``T`` (section 8.4), against the
 middle of the span ``D = 64 ((N - 1) / 2 - C)`` in the same Q5.6 units
 (64 for ``N = 4k + 3`` such as 7 and 11, 0 for ``N = 4k + 1``), as listed
-below.
-A row is delayed by ``h_f[k] = h_f[k-2]`` for ``k >= 2`` with taps 0 and 1
+below. A row is delayed by ``h_f[k] = h_f[k-2]`` for ``k >= 2`` with taps 0 and 1
 zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
 ``N-2`` and ``N-1`` zero, for both filters ``f`` of the row.
 
@@ -618,14 +617,13 @@ zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
 
 The early row sits about two taps before the late one, and ``m`` is the
 energy-weighted mean of the two row centroids. Delaying the early row leaves
-both rows near ``m + 1`` tap and advancing the late row leaves both near
-``m - 1``, so comparing ``m`` with ``D`` picks the outcome nearer the middle
-of the span, tap ``(N - 1) / 2``. The middle is used rather than ``C``
+both rows near ``m + 64`` (one tap later) and advancing the late row leaves
+both near ``m - 64``, so comparing ``m`` with ``D`` picks the outcome nearer
+the middle of the span, tap ``(N - 1) / 2``. The middle is used rather than ``C``
 because ``C`` lies one tap before it at ``N = 4k + 3``, and an advance from
 ``C`` leaves a row on tap 0 of a 7-tap span. A tie (``m = D``) delays the
-early row. The centroid held in ``T`` comes
-from the last report of ``c`` and does not see an ``init`` or ``orth`` of the
-same execution.
+early row. The centroid held in ``T`` comes from the last report of ``c``
+and does not see an ``init`` or ``orth`` of the same execution.
 
 The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
 centres, so that CMA starts from outputs taken at symbol centres. The
