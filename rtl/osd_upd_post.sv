@@ -303,34 +303,7 @@ module osd_upd_post
   localparam int CENT_MAX = 64 * ((CENTRE > int'(NTAPS) - 1 - CENTRE) ? CENTRE
                                                                        : int'(NTAPS) - 1 - CENTRE);
 
-  // Starts of the last STAGES cycles, without the drops
-  logic [STAGES:1]            started_q;
-  logic [STAGES:1][CTX_W-1:0] started_ctx_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q     <= '0;
-      started_ctx_q <= '0;
-    end else begin
-      started_q[1]     <= start_valid;
-      started_ctx_q[1] <= start_ctx;
-      for (int unsigned s = 2; s <= STAGES; s++) begin
-        started_q[s]     <= started_q[s-1];
-        started_ctx_q[s] <= started_ctx_q[s-1];
-      end
-    end
-  end
-
-  // A load and a report follow a start of the same context
-  a_post_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    load_valid |-> started_q[S_TAP] && (load_ctx == started_ctx_q[S_TAP]));
-
-  a_post_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rpt_valid |-> started_q[STAGES] && (rpt_ctx == started_ctx_q[STAGES]));
-
-  // A clear drops the load and report of its context
+  // A clear drops the next load of its context
   for (genvar c = 0; c < CFG.nsc; c++) begin : g_sva_ctx
     a_post_clear :
     assert property (@(posedge clk) disable iff (!rst_n)

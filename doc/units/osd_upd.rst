@@ -810,9 +810,8 @@ The module carries the assertions below.
    * - ``a_rot_plain``
      - in ``osd_upd_rot``, the rotation equals the four-product form of
        section 7.4
-   * - ``a_post_load``, ``a_post_report``, ``a_post_clear``
-     - in ``osd_upd_post``, a load and a report follow a start of their
-       context, and a clear drops the load of its context
+   * - ``a_post_clear``
+     - in ``osd_upd_post``, a clear drops the load of its context
    * - ``a_post_remainder``, ``a_post_centroid_range``
      - the divider remainder is below the divisor, and the centroid lies
        within ``64`` times the largest tap offset from ``C``
