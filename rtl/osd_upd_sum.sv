@@ -10,6 +10,10 @@ module osd_upd_sum
     parameter int unsigned SUM_W = 20
 ) (
     input  logic                                clk,
+    // Assertions on, every stage filled since time zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                settled,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [TERMS-1:0][TERM_W-1:0] terms,
     output logic signed [SUM_W-1:0]             sum
 );
@@ -62,5 +66,25 @@ module osd_upd_sum
   end
 
   assign sum = g_level[LEVELS].value[0];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Cycles since reset, saturating, so that $past reaches filled stages only
+  logic signed [SUM_W-1:0] total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned i = 0; i < TERMS; i++) begin
+      total = total + SUM_W'($signed(terms[i]));
+    end
+  end
+
+  // The tree gives the plain sum of its terms LEVELS cycles later
+  a_sum_total :
+  assert property (@(posedge clk) disable iff (!settled)
+    (sum == $past(total, LEVELS)));
+`endif
 
 endmodule
