@@ -32,6 +32,7 @@ Upd::Upd(int nsc, int p, int ntaps, int slot_cycles, int lead)
     : nsc_(nsc), p_(p), n_(ntaps), sc_(slot_cycles), lead_(lead) {
   ns_ = n_ <= 4 ? 1 : (n_ <= 16 ? 2 : 3);
   centre_ = 2 * (n_ / 4);
+  middle_ = 64 * ((n_ - 1) / 2 - centre_);
   lat_ = 12 + ns_;
   reset();
 }
@@ -367,10 +368,10 @@ UpdOut Upd::step(const UpdIn& in) {
         h[3][k] = Cplx(b.re, neg24(b.im));
       }
     }
-    // The named rows are early. With the held centroid after the centre
-    // tap, the late row is advanced instead of the early one delayed.
+    // The named rows are early. With the held centroid after the middle of
+    // the span, the late row is advanced instead of the early one delayed.
     uint32_t rows = x.pend.shift_row & 3;
-    bool advance = x.report.centroid > 0;
+    bool advance = x.report.centroid > middle_;
     if (advance && (rows == 1 || rows == 2)) rows ^= 3;
     for (int row = 0; row < 2; row++) {
       if (!((rows >> row) & 1)) continue;

@@ -146,6 +146,7 @@ class Upd {
   int lead_;
   int ns_;
   int centre_;
+  int middle_;  // middle of the span from C, Q5.6
   int lat_;
   uint64_t cycle_ = 0;
   int64_t slot_count_ = -1;
