@@ -211,6 +211,7 @@ class Lane:
         self.p = cfg.p
         self.ntaps = cfg.ntaps
         self.centre = 2 * ((cfg.ntaps - 1) // 4)
+        self.middle = 64 * ((cfg.ntaps - 1) // 2 - self.centre)
         self.mod16 = cfg.mods[ctx] == "16qam"
         self.trk_step = pick(cfg.trk_step, cfg.trk_step_16qam, self.mod16)
         self.lookahead = math.ceil(15 / cfg.p)
@@ -999,11 +1000,11 @@ class Receiver:
         if cmd.pop("init", False):
             self.engine.init_taps(c, lane.centre + lane.parity)
         if "shift" in cmd:
-            # The early rows are named. With the energy after the centre
-            # tap the late row is advanced instead of the early one delayed,
-            # so the pair ends nearer the centre.
+            # The early rows are named. With the energy after the middle of
+            # the span the late row is advanced instead of the early one
+            # delayed, so the pair ends nearer the middle.
             rows = [row for row in range(2) if cmd["shift"] >> row & 1]
-            advance = lane.centroid_held > 0
+            advance = lane.centroid_held > lane.middle
             if advance and len(rows) == 1:
                 rows = [1 - rows[0]]
             for row in rows:
