@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "osd_demap_model.h"
+#include "osd_upd_model.h"
 
 using namespace osd_model;
 
@@ -25,6 +26,50 @@ void expect(bool ok, const char* what, long got, long want) {
 
 // point of symbol code {b_i, b_q} scaled by level
 Cplx corner(uint8_t code) { return Cplx(code & 2 ? -384 : 384, code & 1 ? -384 : 384); }
+
+// Engine of 16-cycle slots all owned by context 0. The initialise command
+// is given in cycle 1 and the row shifts 160 cycles apart, so every command
+// sees the report of the one before it. Returns the one nonzero bank tap of
+// filters xx and yy (-1 when there is not exactly one) and the held centroid
+// seen by the last shift.
+struct ShiftResult {
+  int x = -1;
+  int y = -1;
+  int32_t centroid = 0;
+};
+
+int single_tap(const TapRow& row, int ntaps) {
+  int at = -1;
+  for (int k = 0; k < ntaps; k++) {
+    if (row[k] == Cplx()) continue;
+    if (at >= 0) return -1;
+    at = k;
+  }
+  return at;
+}
+
+ShiftResult run_shifts(int ntaps, bool parity, const std::vector<uint32_t>& shifts) {
+  Upd upd(2, 4, ntaps, 16, 4);
+  ShiftResult r;
+  UpdOut out;
+  uint64_t end = 160 * (shifts.size() + 1);
+  for (uint64_t t = 0; t < end; t++) {
+    UpdIn in;
+    in.sched.slot_start = t % 16 == 0;
+    in.sched.now_valid = in.sched.slot_start;
+    in.ctx[0].ted_parity = parity;
+    if (t == 1) in.ctx[0].cmd.init = true;
+    for (size_t i = 0; i < shifts.size(); i++)
+      if (t == 160 * (i + 1) + 1) {
+        in.ctx[0].cmd.shift_row = shifts[i];
+        r.centroid = out.ctx[0].centroid;
+      }
+    out = upd.step(in);
+  }
+  r.x = single_tap(out.ctx[0].taps[0], ntaps);
+  r.y = single_tap(out.ctx[0].taps[3], ntaps);
+  return r;
+}
 
 }  // namespace
 
@@ -155,6 +200,45 @@ int main() {
     int64_t es = 7874 * 2 * 18;
     int64_t ee = 7874 * 52;
     EXPECT_EQ(r.snr, Demap::snr_db(static_cast<uint64_t>(ee), static_cast<uint64_t>(es)));
+  }
+
+  // -------------------------------------------------------------------------
+  // Row shift direction, section 7.2 of the osd_upd document: the held
+  // centroid m against D = 64 ((N - 1) / 2 - C), a tie delays
+  // -------------------------------------------------------------------------
+  {
+    // N = 7, C = 2, D = 64: spike on tap 3 gives m = D, row X delayed
+    ShiftResult r = run_shifts(7, true, {1});
+    EXPECT_EQ(r.centroid, 64);
+    EXPECT_EQ(r.x, 5);
+    EXPECT_EQ(r.y, 3);
+    // both rows delayed to tap 5, then m = 192 > D advances row Y
+    r = run_shifts(7, true, {3, 1});
+    EXPECT_EQ(r.centroid, 192);
+    EXPECT_EQ(r.x, 5);
+    EXPECT_EQ(r.y, 3);
+    // both named with m > D, both advanced
+    r = run_shifts(7, true, {3, 3});
+    EXPECT_EQ(r.x, 3);
+    EXPECT_EQ(r.y, 3);
+    // spike on C, m = 0, row Y delayed
+    r = run_shifts(7, false, {2});
+    EXPECT_EQ(r.centroid, 0);
+    EXPECT_EQ(r.x, 2);
+    EXPECT_EQ(r.y, 4);
+    // N = 9, C = 4, D = 0: m = 64 advances row Y, m = 0 delays row X
+    r = run_shifts(9, true, {1});
+    EXPECT_EQ(r.centroid, 64);
+    EXPECT_EQ(r.x, 5);
+    EXPECT_EQ(r.y, 3);
+    r = run_shifts(9, false, {1});
+    EXPECT_EQ(r.x, 6);
+    EXPECT_EQ(r.y, 4);
+    // N = 11, C = 4, D = 64: m = D delays row Y
+    r = run_shifts(11, true, {2});
+    EXPECT_EQ(r.centroid, 64);
+    EXPECT_EQ(r.x, 5);
+    EXPECT_EQ(r.y, 7);
   }
 
   if (failures != 0) {
