@@ -207,38 +207,29 @@ int main() {
   // centroid m against D = 64 ((N - 1) / 2 - C), a tie delays
   // -------------------------------------------------------------------------
   {
-    // N = 7, C = 2, D = 64: spike on tap 3 gives m = D, row X delayed
-    ShiftResult r = run_shifts(7, true, {1});
-    EXPECT_EQ(r.centroid, 64);
-    EXPECT_EQ(r.x, 5);
-    EXPECT_EQ(r.y, 3);
-    // both rows delayed to tap 5, then m = 192 > D advances row Y
-    r = run_shifts(7, true, {3, 1});
-    EXPECT_EQ(r.centroid, 192);
-    EXPECT_EQ(r.x, 5);
-    EXPECT_EQ(r.y, 3);
-    // both named with m > D, both advanced
-    r = run_shifts(7, true, {3, 3});
-    EXPECT_EQ(r.x, 3);
-    EXPECT_EQ(r.y, 3);
-    // spike on C, m = 0, row Y delayed
-    r = run_shifts(7, false, {2});
-    EXPECT_EQ(r.centroid, 0);
-    EXPECT_EQ(r.x, 2);
-    EXPECT_EQ(r.y, 4);
-    // N = 9, C = 4, D = 0: m = 64 advances row Y, m = 0 delays row X
-    r = run_shifts(9, true, {1});
-    EXPECT_EQ(r.centroid, 64);
-    EXPECT_EQ(r.x, 5);
-    EXPECT_EQ(r.y, 3);
-    r = run_shifts(9, false, {1});
-    EXPECT_EQ(r.x, 6);
-    EXPECT_EQ(r.y, 4);
-    // N = 11, C = 4, D = 64: m = D delays row Y
-    r = run_shifts(11, true, {2});
-    EXPECT_EQ(r.centroid, 64);
-    EXPECT_EQ(r.x, 5);
-    EXPECT_EQ(r.y, 7);
+    struct ShiftCase {
+      int ntaps;
+      bool parity;
+      std::vector<uint32_t> shifts;
+      int32_t centroid;  // held centroid seen by the last shift
+      int x;
+      int y;
+    };
+    const ShiftCase cases[] = {
+        {7, true, {1}, 64, 5, 3},      // N = 7, C = 2, D = 64: tie, row X delayed
+        {7, true, {3, 1}, 192, 5, 3},  // both delayed, then m > D advances row Y
+        {7, true, {3, 3}, 192, 3, 3},  // both named with m > D, both advanced
+        {7, false, {2}, 0, 2, 4},      // m = 0, row Y delayed
+        {9, true, {1}, 64, 5, 3},      // N = 9, C = 4, D = 0: row Y advanced
+        {9, false, {1}, 0, 6, 4},      // tie, row X delayed
+        {11, true, {2}, 64, 5, 7},     // N = 11, C = 4, D = 64: tie, row Y delayed
+    };
+    for (const ShiftCase& sc : cases) {
+      ShiftResult r = run_shifts(sc.ntaps, sc.parity, sc.shifts);
+      EXPECT_EQ(r.centroid, sc.centroid);
+      EXPECT_EQ(r.x, sc.x);
+      EXPECT_EQ(r.y, sc.y);
+    }
   }
 
   if (failures != 0) {
