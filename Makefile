@@ -29,7 +29,7 @@ endif
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
-        study-rot study-slips study-window \
+        study-dgd study-rot study-slips study-window \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -115,6 +115,10 @@ study-slips:
 
 study-window:
 	cd dv/model && $(PYTHON) osd_slip_study.py window --jobs 2
+
+# Output SNR at a DGD of 0, T/4 and T/2 with each stage made ideal, two runs at a time
+study-dgd:
+	cd dv/model && $(PYTHON) osd_qam_study.py --dgd --jobs 2 $(STUDY_ARGS)
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

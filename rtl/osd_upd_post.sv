@@ -10,6 +10,10 @@ module osd_upd_post
 ) (
     input logic clk,
     input logic rst_n,
+    // Assertions of the adder trees, every stage filled since time zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic settled,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Post-slot start, cycle P0
     input logic                                    start_valid,
@@ -154,6 +158,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_re (
         .clk  (clk),
+        .settled(settled),
         .terms(dc_re_terms),
         .sum  (dc_re_sum)
     );
@@ -164,6 +169,7 @@ module osd_upd_post
         .SUM_W (DCS_W)
     ) u_dc_im (
         .clk  (clk),
+        .settled(settled),
         .terms(dc_im_terms),
         .sum  (dc_im_sum)
     );
@@ -194,6 +200,7 @@ module osd_upd_post
         .SUM_W (ACC_W)
     ) u_acc (
         .clk  (clk),
+        .settled(settled),
         .terms(sq_q[k]),
         .sum  (acc[k])
     );
@@ -205,7 +212,7 @@ module osd_upd_post
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NTAPS; k++) begin
-      mom_q[k] <= mom_t'(k - CENTRE) * mom_t'(acc[k]);
+      mom_q[k] <= mom_t'(scale_offset(40'(acc[k]), k - CENTRE));
       acc_q[k] <= acc[k];
     end
   end
@@ -219,6 +226,7 @@ module osd_upd_post
       .SUM_W (MSUM_W)
   ) u_moment (
       .clk  (clk),
+      .settled(settled),
       .terms(mom_q),
       .sum  (moment)
   );
@@ -229,6 +237,7 @@ module osd_upd_post
       .SUM_W (ASUM_W)
   ) u_total (
       .clk  (clk),
+      .settled(settled),
       .terms(acc_q),
       .sum  (total)
   );
@@ -286,5 +295,30 @@ module osd_upd_post
   assign rpt_dc      = dc_q[STAGES];
   assign rpt_energy  = energy_q[STAGES];
   assign rpt_updates = updates_q[STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int CENT_MAX = 64 * ((CENTRE > int'(NTAPS) - 1 - CENTRE) ? CENTRE
+                                                                       : int'(NTAPS) - 1 - CENTRE);
+
+  // A clear drops the next load of its context
+  for (genvar c = 0; c < CFG.nsc; c++) begin : g_sva_ctx
+    a_post_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clear[c] |=> !(load_valid && (load_ctx == CTX_W'(c))));
+  end
+
+  // The divider leaves a remainder below the divisor
+  a_post_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_valid && !zero_q[QBITS] |-> (rem_q[QBITS] < REM_W'(den_q[QBITS])));
+
+  // The centroid lies within the taps
+  a_post_centroid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpt_valid |-> (rpt_centroid <= CENT_W'(CENT_MAX)) && (rpt_centroid >= -CENT_W'(CENT_MAX)));
+`endif
 
 endmodule

@@ -225,8 +225,8 @@ capture for the rest of the slot. Windows of other
 contexts, and windows of ``d`` outside slot ``m``, are not captured. The
 engine holds ``LEAD + 1`` slot buffers, the ``LEAD`` decided slots and the
 slot being served, because every window must wait ``PAIR_LAT`` cycles for
-its reference. The windows are kept in a RAM and the tags and references in
-flip-flops (section 4.5).
+its reference. The tags and references of the ``LEAD + 1`` buffers are kept
+in flip-flops and the windows in a RAM of ``LEAD`` banks (section 4.5).
 
 4.2 Pairing
 -----------
@@ -268,18 +268,25 @@ entry's update cycle, and the entry is then dropped.
 -----------
 
 The windows of all slot buffers share one 1R1W RAM, ``osd_ram_1r1w``, with
-one word per entry at address ``{bank, i}``. A word is the whole window of
-``80 N`` bits, and the RAM has ``(LEAD + 1) x 2^ceil(log2(SC))`` words. The
-capture writes at most one word per cycle into the bank being filled. An
-update issued in cycle ``t`` reads its word in ``t``, and the read data
-arrives in ``t + 1``, the cycle of the output products (section 5.2). The
-RAM output register therefore takes the place of the first window register
-of the update pipeline, and nothing changes at the ports. The served bank
-is never the bank being filled, so a read never meets a write of the same
-word. The beat index, NCO epoch, ``framed`` and paired bits and the
-references stay in flip-flops, because pairing compares the tags of every
-entry in every cycle and a reference can be stored up to the cycle before
-its update.
+one word per entry at address ``{RAM bank, i}``. A word is the whole window
+of ``80 N`` bits, and the RAM has ``LEAD x 2^ceil(log2(SC))`` words. RAM
+banks are handed out in turn at every slot start, so the slot captured in
+slot ``m`` for slot ``m + LEAD`` uses the RAM bank of the slot served in
+slot ``m``. ``LEAD`` must be at least 2, which an elaboration check
+enforces.
+
+A captured window is registered and written one cycle later, so at most one
+word is written per cycle. An update issued in slot cycle ``i`` reads entry
+``i`` in that cycle, and the read data arrives one cycle later, in the cycle
+of the output products (section 5.2). The RAM output register therefore
+takes the place of the first window register of the update pipeline, and
+nothing changes at the ports. Entry ``i`` of the new slot is captured in
+slot cycle ``i`` or later and written one cycle after that, so every entry
+of the served slot is read before it is overwritten, and a read never meets
+a write of the same word. The beat index, NCO epoch, ``framed`` and paired
+bits and the references stay in flip-flops for all ``LEAD + 1`` buffers,
+because pairing compares the tags of every entry in every cycle and a
+reference can be stored up to the cycle before its update.
 
 The layout flow takes a memory of more than 4,096 bits only as a macro.
 With ``OSD_RAM_MACRO`` defined, ``osd_ram_1r1w`` places the register-file
@@ -314,13 +321,13 @@ macro's LEF and LIB files in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
      - Word width
      - Macros
    * - default (``N = 11``, ``SC = 16``, ``LEAD = 4``)
-     - 80
+     - 64
      - 880
-     - 14 ``fakeregfile_128x64``
+     - 14 ``fakeregfile_64x64``
    * - reduced (``N = 7``, ``SC = 16``, ``LEAD = 4``)
-     - 80
+     - 64
      - 560
-     - 9 ``fakeregfile_128x64``
+     - 9 ``fakeregfile_64x64``
 
 Without ``OSD_RAM_MACRO`` the wrapper is a behavioral model. Simulation and
 the proofs use it, and ``make synth-unit`` maps it to flip-flops and lists
@@ -328,11 +335,15 @@ it in ``memories.txt``, so a flip-flop count from that target includes the
 RAM. The register files leave a word undefined when it is read in the cycle
 it is written, so the model asserts that this never happens.
 
-The flip-flops of the engine at the default build are listed below. They are
-the ``$dff`` bits of a Yosys elaboration of ``osd_upd`` with ``proc``,
-``flatten``, ``opt`` and ``memory -nomap``, so the window RAM is counted as
-memory. This count is not a make target, and ``make synth-unit
-UNIT=osd_upd`` has not been run to the end.
+The flip-flops of the engine at the default build are listed below. The
+80-word RAM figures are the ``$dff`` bits of a Yosys elaboration of
+``osd_upd`` with ``proc``, ``flatten``, ``opt`` and ``memory -nomap``, so the
+window RAM is counted as memory. The 64-word figures are derived from them
+by adding the 899 bits of the write register (880 data, 6 address, 1
+enable), the RAM bank of every tag bank (10) and the RAM bank pointer (2),
+and by removing 16 words of RAM. They were not elaborated again. Neither
+count is a make target, and ``make synth-unit UNIT=osd_upd`` has not been
+run to the end.
 
 .. list-table:: Engine flip-flops, default build
    :header-rows: 1
@@ -340,12 +351,18 @@ UNIT=osd_upd`` has not been run to the end.
    * - Storage of the windows
      - Flip-flop bits
      - RAM bits
-   * - flip-flops
+   * - flip-flops, 80 words (elaborated)
      - 144,471
      - 0
-   * - RAM
+   * - RAM, 80 words (elaborated)
      - 73,191
      - 70,400
+   * - flip-flops, 64 words (derived)
+     - 131,290
+     - 0
+   * - RAM, 64 words (derived)
+     - 74,090
+     - 56,320
 
 5 Slot service
 ==============
@@ -558,11 +575,9 @@ the result of the previous one, and the result is visible in ``T + 1``.
    * - ``orth``
      - ``h_2[k] = -conj(h_1[2C-k])`` and ``h_3[k] = conj(h_0[2C-k])`` where
        ``2C - k`` lies in ``0..N-1``, and ``h_2[k] = h_3[k] = 0`` elsewhere
-   * - ``shift_row[0]``
-     - ``h_0[k] = h_0[k-2]``, ``h_1[k] = h_1[k-2]`` for ``k >= 2``, taps 0
-       and 1 zero
-   * - ``shift_row[1]``
-     - the same for ``h_2`` and ``h_3``
+   * - ``shift_row``
+     - row X (``h_0``, ``h_1``) or row Y (``h_2``, ``h_3``) delayed or
+       advanced by two taps, as given below
 
 The orthogonalize rule is the time-reversed conjugate of the X row about
 the centre tap (``h_yx[k] = -conj(h_xy[2C-k])``, ``h_yy[k] =
@@ -574,6 +589,41 @@ middle of the array would delay the Y output by one symbol against X at
 these sizes, and the header search would then see the two headers one
 symbol apart. Negation saturates to 24 bits, so ``-(-2^23)`` becomes
 ``2^23 - 1``.
+
+Bit ``r`` of ``shift_row`` names row ``r`` as one symbol early (bit 0 row X,
+bit 1 row Y). The direction is taken from ``m``, the value of
+``tr_ctl[c].centroid`` visible in cycle ``T`` (section 8.4), against the
+middle of the span ``D = 64 ((N - 1) / 2 - C)`` in the same Q5.6 units
+(64 for ``N = 4k + 3`` such as 7 and 11, 0 for ``N = 4k + 1``), as listed
+below. A row is delayed by ``h_f[k] = h_f[k-2]`` for ``k >= 2`` with taps 0 and 1
+zero, and advanced by ``h_f[k] = h_f[k+2]`` for ``k <= N-3`` with taps
+``N-2`` and ``N-1`` zero, for both filters ``f`` of the row.
+
+.. list-table:: Row shift
+   :header-rows: 1
+
+   * - ``shift_row``
+     - ``m <= D``
+     - ``m > D``
+   * - ``01``
+     - row X delayed
+     - row Y advanced
+   * - ``10``
+     - row Y delayed
+     - row X advanced
+   * - ``11``
+     - both rows delayed
+     - both rows advanced
+
+The early row sits about two taps before the late one, and ``m`` is the
+energy-weighted mean of the two row centroids. Delaying the early row leaves
+both rows near ``m + 64`` (one tap later) and advancing the late row leaves
+both near ``m - 64``, so comparing ``m`` with ``D`` picks the outcome nearer
+the middle of the span, tap ``(N - 1) / 2``. The middle is used rather than ``C``
+because ``C`` lies one tap before it at ``N = 4k + 3``, and an advance from
+``C`` leaves a row on tap 0 of a 7-tap span. A tie (``m = D``) delays the
+early row. The centroid held in ``T`` comes from the last report of ``c``
+and does not see an ``init`` or ``orth`` of the same execution.
 
 The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
 centres, so that CMA starts from outputs taken at symbol centres. The
@@ -732,6 +782,38 @@ The module carries the assertions below.
    * - ``a_buf_count``
      - a slot buffer never holds more than ``SC`` entries
    * - ``a_read_bank``
-     - the window RAM is never read in the bank being filled
+     - the tag bank being filled is never read
+   * - ``a_read_ahead``
+     - a read of the RAM bank being captured is of an entry not yet captured
    * - ``a_no_read_during_write``
      - in ``osd_ram_1r1w``, no read of the word written in the same cycle
+   * - ``a_cmd_idle``, ``a_cmd_spike``
+     - in ``osd_upd_cmd``, the taps pass unchanged without a command, and an
+       ``init`` alone leaves the two spikes and nothing else
+   * - ``a_cmd_delay_edge``, ``a_cmd_advance_edge``, ``a_cmd_direction``
+     - a delayed row has taps 0 and 1 zero, an advanced row taps ``N-2`` and
+       ``N-1``, and the early row is delayed unless the centroid is late
+   * - ``a_out_tap_sum``, ``a_out_plain``
+     - in ``osd_upd_out``, the pre-added tap operand is the sum of the tap
+       parts, and ``y`` equals the four-product form of section 6.1
+   * - ``a_err_dd``, ``a_err_dist_range``
+     - in ``osd_upd_err``, the DD error is ``sat_16(16 r - y)`` of its
+       output, and the CMA and RDE energy term is real and at most
+       ``RC_QPSK / 32``
+   * - ``a_lane_grad``, ``a_lane_sign``
+     - in ``osd_upd_lane``, the gradient equals the four-product form of
+       section 6.3, and the step never turns the sign of a gradient part
+   * - ``a_grad_land_issue``, ``a_grad_flush``, ``a_grad_energy_zero``
+     - in ``osd_upd_grad``, every landing was issued ``L`` cycles before for
+       its context, a flush of ``c`` stops every landing of ``c`` for ``L``
+       cycles, and a zero error gives a zero energy term
+   * - ``a_rot_plain``
+     - in ``osd_upd_rot``, the rotation equals the four-product form of
+       section 7.4
+   * - ``a_post_clear``
+     - in ``osd_upd_post``, a clear drops the load of its context
+   * - ``a_post_remainder``, ``a_post_centroid_range``
+     - the divider remainder is below the divisor, and the centroid lies
+       within ``64`` times the largest tap offset from ``C``
+   * - ``a_sum_total``
+     - in ``osd_upd_sum``, the tree gives the plain sum of its terms

@@ -8,6 +8,7 @@
 
 #include "osd_demap_model.h"
 #include "osd_mimo_model.h"
+#include "osd_upd_model.h"
 
 using namespace osd_model;
 
@@ -26,6 +27,50 @@ void expect(bool ok, const char* what, long got, long want) {
 
 // point of symbol code {b_i, b_q} scaled by level
 Cplx corner(uint8_t code) { return Cplx(code & 2 ? -384 : 384, code & 1 ? -384 : 384); }
+
+// Engine of 16-cycle slots all owned by context 0. The initialise command
+// is given in cycle 1 and the row shifts 160 cycles apart, so every command
+// sees the report of the one before it. Returns the one nonzero bank tap of
+// filters xx and yy (-1 when there is not exactly one) and the held centroid
+// seen by the last shift.
+struct ShiftResult {
+  int x = -1;
+  int y = -1;
+  int32_t centroid = 0;
+};
+
+int single_tap(const TapRow& row, int ntaps) {
+  int at = -1;
+  for (int k = 0; k < ntaps; k++) {
+    if (row[k] == Cplx()) continue;
+    if (at >= 0) return -1;
+    at = k;
+  }
+  return at;
+}
+
+ShiftResult run_shifts(int ntaps, bool parity, const std::vector<uint32_t>& shifts) {
+  Upd upd(2, 4, ntaps, 16, 4);
+  ShiftResult r;
+  UpdOut out;
+  uint64_t end = 160 * (shifts.size() + 1);
+  for (uint64_t t = 0; t < end; t++) {
+    UpdIn in;
+    in.sched.slot_start = t % 16 == 0;
+    in.sched.now_valid = in.sched.slot_start;
+    in.ctx[0].ted_parity = parity;
+    if (t == 1) in.ctx[0].cmd.init = true;
+    for (size_t i = 0; i < shifts.size(); i++)
+      if (t == 160 * (i + 1) + 1) {
+        in.ctx[0].cmd.shift_row = shifts[i];
+        r.centroid = out.ctx[0].centroid;
+      }
+    out = upd.step(in);
+  }
+  r.x = single_tap(out.ctx[0].taps[0], ntaps);
+  r.y = single_tap(out.ctx[0].taps[3], ntaps);
+  return r;
+}
 
 }  // namespace
 
@@ -216,6 +261,36 @@ int main() {
     // entry to CMA returns R to identity at the end of its cycle
     EXPECT_EQ(rot_seen[30].re, 4409);
     EXPECT_EQ(rot_seen[31].re, 4096);
+  }
+
+  // -------------------------------------------------------------------------
+  // Row shift direction, section 7.2 of the osd_upd document: the held
+  // centroid m against D = 64 ((N - 1) / 2 - C), a tie delays
+  // -------------------------------------------------------------------------
+  {
+    struct ShiftCase {
+      int ntaps;
+      bool parity;
+      std::vector<uint32_t> shifts;
+      int32_t centroid;  // held centroid seen by the last shift
+      int x;
+      int y;
+    };
+    const ShiftCase cases[] = {
+        {7, true, {1}, 64, 5, 3},      // N = 7, C = 2, D = 64: tie, row X delayed
+        {7, true, {3, 1}, 192, 5, 3},  // both delayed, then m > D advances row Y
+        {7, true, {3, 3}, 192, 3, 3},  // both named with m > D, both advanced
+        {7, false, {2}, 0, 2, 4},      // m = 0, row Y delayed
+        {9, true, {1}, 64, 5, 3},      // N = 9, C = 4, D = 0: row Y advanced
+        {9, false, {1}, 0, 6, 4},      // tie, row X delayed
+        {11, true, {2}, 64, 5, 7},     // N = 11, C = 4, D = 64: tie, row Y delayed
+    };
+    for (const ShiftCase& sc : cases) {
+      ShiftResult r = run_shifts(sc.ntaps, sc.parity, sc.shifts);
+      EXPECT_EQ(r.centroid, sc.centroid);
+      EXPECT_EQ(r.x, sc.x);
+      EXPECT_EQ(r.y, sc.y);
+    }
   }
 
   if (failures != 0) {
