@@ -86,10 +86,10 @@ PYTEST       := $(PYTHON) -m pytest -q -p no:cacheprovider -rxXf
 
 test-py:
 	mkdir -p $(BUILD)/py
-	cd dv/model && ( $(PYTEST) test_osd_float_rx.py > ../../$(BUILD)/py/float_rx.log 2>&1; \
-	  echo $$? > ../../$(BUILD)/py/float_rx.rc ) & \
-	cd dv/model && ( $(PYTEST) test_osd_chan.py test_osd_cases.py > ../../$(BUILD)/py/chan.log 2>&1; \
-	  echo $$? > ../../$(BUILD)/py/chan.rc ) & \
+	cd dv/model && ( $(PYTEST) test_osd_float_rx.py > $(abspath $(BUILD))/py/float_rx.log 2>&1; \
+	  echo $$? > $(abspath $(BUILD))/py/float_rx.rc ) & \
+	cd dv/model && ( $(PYTEST) test_osd_chan.py test_osd_cases.py > $(abspath $(BUILD))/py/chan.log 2>&1; \
+	  echo $$? > $(abspath $(BUILD))/py/chan.rc ) & \
 	wait
 	cat $(BUILD)/py/float_rx.log $(BUILD)/py/chan.log
 	test "$$(cat $(BUILD)/py/float_rx.rc)" = 0 && test "$$(cat $(BUILD)/py/chan.rc)" = 0

@@ -406,6 +406,38 @@ list.
        study with a 2x2 timing detector are listed.
      - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``,
        ``corner_dgd_half`` (known issues 6 and 30)
+   * - 50
+     - The X/Y row shift at frame sync always delayed the earlier row, so a
+       row that already sat late could end two taps from the edge of the
+       span.
+     - minor
+     - The direction follows the held tap centroid against the middle of
+       the span: the early row is delayed, or the other row advanced
+       (``osd_upd`` unit document, section 7.2). ``acq_dgd_psp22_c1``
+       still misses, with both rows on the centre tap (known issues).
+     - ``unit-osd_upd`` (delays and advances against its model),
+       ``acq_dgd_psp0_c0``, ``test_model`` (C++ self-test, outside CI)
+   * - 51
+     - At a DGD of exactly T/2 the in-phase clock tone averages to zero, so
+       the initial spike's sample parity is decided by noise. On the wrong
+       parity CMA settles with each row spread over several taps (45
+       degrees) or with the outputs one symbol apart (0 and 22.5 degrees),
+       and 16QAM loses 1.2 dB against the same case at DGD 0.
+     - serious
+     - The floating-point receiver restarts CMA once on the other parity
+       when a row's largest tap holds less than 3/4 of its energy halfway
+       to the settle count. The RTL does not have the check yet (known
+       issues).
+     - ``make study-dgd``, ``test_osd_cases.py`` (``dgd_half``)
+   * - 52
+     - A reference taken while the phase error is already part of the way
+       to pi/4 agrees and becomes the new reference phase, which hides the
+       crossing that follows, so the slip is corrected by the counted rule
+       and not repaired.
+     - minor
+     - None yet (known issues).
+     - ``unit-osd_cpr`` (slips about the reference symbol),
+       ``corner_slip_repair``
 
 5 Review of the timing detector and 16QAM gain change
 ======================================================
@@ -477,3 +509,89 @@ one lane and is also measured in QPSK superframes.
        off the nearest whole tap.
      - ``unit-osd_tr``, ``unit-osd_upd``, ``acq_half_symbol_c0``,
        ``acq_half_symbol_c1``, ``acq_lone``
+
+6 Review of the slip repair and the input rotator
+==================================================
+
+Quarter-turn slips of the phase search reached the FEC as bursts of up to
+100 symbols, and a rotation after a DGD of T/2 cost 1.8 dB because the
+symbol-spaced tracker cannot make a half-symbol delay. The plan added a
+look-ahead slip repair in ``osd_cpr`` and an input rotator at the head of
+``osd_mimo``. The changed plan was reviewed in the same way, and the cases
+below were fixed in it before the RTL was changed. The reviewer found no
+fault caused by a phase-search window of 64 symbols other than a longer
+slip transition, which the crossing log handles, and none in isolation,
+because the delay line, the log and the rotator belong to one lane. The
+unit-test cases named below are those of ``tb_osd_cpr`` (``osd_cpr`` unit
+document, section 12).
+
+.. list-table:: Findings of the slip repair and rotator review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 45
+     - A slip was first located at the last step of the unwrapper's branch
+       count. With the carrier phase just above the estimator's wrap the
+       branch dithers, so a slip at symbol 100 with its last step at 124 was
+       repaired only from 124, and a slip whose error passed pi/4 before the
+       pilot but reached the wrap after it was not repaired at all.
+     - serious
+     - The unwrapper keeps its phase at the last agreeing reference and logs
+       where the error against it crosses +-pi/4 and +-3pi/4. Only a
+       crossing in the error's direction lets one reference confirm and
+       repair a slip.
+     - ``unit-osd_cpr`` (mid-period case near the wrap),
+       ``corner_slip_repair`` (known issues)
+   * - 46
+     - The repair ended at the pilot, but the pilot decision lands two
+       cycles later, after up to 23 more symbols had been derotated on the
+       slipped branch, so the output phase stepped three times and the
+       result depended on the gaps. A step in the pilot's own beat fell in
+       neither period's log.
+     - serious
+     - Each log covers exactly the 32 symbols that end with its reference.
+       The correction lands at the first symbol of the beat K beats after
+       the reference's beat, the repair runs to that symbol, and the delay
+       line holds 32 + K P symbols (K = 1).
+     - ``unit-osd_cpr`` (before the reference, reference beat and gap
+       cases), ``model_cpr``, ``llr_vs_model_16qam``,
+       ``corner_slip_pilot``
+   * - 47
+     - The pilot period is 96 symbols across a superframe boundary, so a
+       slip at symbol 8,170 confirmed at pilot 64 found symbols 8,170 to
+       8,191 and the header already gone, with a header miss.
+     - serious
+     - Once the frame is locked, header symbols 0 and 32 are references
+       too, so the period is 32 symbols everywhere and the delay line keeps
+       its size.
+     - ``unit-osd_cpr`` (superframe-end case)
+   * - 48
+     - The input rotator was to be built only if a study showed that it
+       removed most of the 1.8 dB, but a polarization scrambler after the
+       fiber's DGD is the usual test of the 50 krad/s requirement, and the
+       fixed-point test cannot see a loss that the floating-point model
+       shares.
+     - serious
+     - The input rotator is part of the design, with its step and leak from
+       registers and set on the floating-point model. It does not follow
+       50 krad/s after the DGD at its specified error (known issues), and
+       the register reset leaves it off.
+     - ``unit-osd_mimo``, ``osd_mimo_bank``, ``model_mimo``, ``make
+       study-rot``, ``fxp_rot50k_after_dgd_rot`` (known issues)
+   * - 49
+     - A pi error was to be corrected as two quarter turns, but with one log
+       entry per direction two slips at symbols 100 and 115 left 100 to 114
+       a quarter turn off and put a pi jump into the repaired phase. A pi
+       error also has no sign of its own, and a wrong sign leaves the phase
+       2 pi off and kicks the frequency tracker.
+     - serious
+     - A pi error is confirmed only with both crossings of one direction
+       logged, one quarter turn from each, and its sign comes from the
+       unwrapped phase against the reference phase. Otherwise the counted
+       rule applies.
+     - ``unit-osd_cpr`` (two-slip, pi-down and pi-up cases)

@@ -45,14 +45,27 @@ and for every unit alone. Times are in picoseconds.
      - 2,500
    * - Clock uncertainty, setup and hold
      - 50
-   * - Input delay, maximum and minimum
-     - 500 and 50
-   * - Output delay, maximum and minimum
-     - 500 and -50
+   * - Virtual port clock ``clk_port``, period and latency
+     - 2,500 and 68
+   * - Ideal latency of ``clk`` before clock tree synthesis
+     - 68
+   * - Input delay against ``clk_port``, maximum and minimum
+     - 500 and 32
+   * - Output delay against ``clk_port``, maximum and minimum
+     - 500 and 18
    * - Output load
      - 3.898 fF
 
-There is no timing exception. Before placement the reset net is unbuffered,
+Ports are timed against a virtual clock that stands for the neighbouring
+unit's clock. Its latency is the insertion delay at BC of the clock tree
+that layout built for ``osd_ctx``, the smallest measured, so a port path no
+longer sees the whole insertion delay of the receiving flop as hold demand.
+The minimum input delay is the fastest clock-to-output of the sequential
+cells at BC (32.2 ps for ``DFFHQNx1``), and the minimum output delay returns
+the hold uncertainty that the receiving side counts. The layout results of
+section 9 were made with the former constraints (ideal clock, minimum input
+delay 50, minimum output delay -50) and have not been repeated. There is no
+timing exception. Before placement the reset net is unbuffered,
 so recovery and removal checks are switched off in the synthesis report and
 are left to the layout run. Hold is reported with ideal clocks and is fixed
 in layout.
@@ -152,49 +165,49 @@ peak resident memory of the job. The results are listed below.
      - Yosys run time, peak memory
      - OpenSTA run time, peak memory
    * - ``osd_tr``
-     - ``0d93b93``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_tr``
-     - not finished
-     - 
-     - 
-     - 
-     - not timed
-     - 
-     - 
-     - 
+     - 571,735
+     - 70,014
+     - 29,944
+     - 23,143 in flops
+     - +906.1
+     - +898.9
+     - 134 min 59 s, 2,237 MB
+     - 1 min 52 s, 2,064 MB
    * - ``osd_mimo``
-     - ``98db23c``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_mimo``
-     - 1,136,279
-     - 136,232
+     - 1,132,622
+     - 135,899
      - 42,076
      - 0
-     - +349.6
-     - +349.6
-     - 12 min 45 s, 479 MB
-     - 4 min 8 s, 4,032 MB
+     - +349.2
+     - +349.2
+     - 19 min 25 s, 448 MB
+     - 3 min 16 s, 4,013 MB
    * - ``osd_cpr``
-     - ``11d9cb3``
-     - ``make synth-unit UNIT=osd_cpr``
-     - not finished
-     - 
-     - 
-     - 
-     - not timed
-     - 
-     - 
-     - 
+     - ``11c53ce``
+     - ``make synth-unit UNIT=osd_cpr SYN_FAST="osd_tr_interp osd_cpr*"``
+     - 1,207,101
+     - 159,381
+     - 107,408
+     - 0
+     - +321.4
+     - +321.4
+     - 113 min 56 s, 3,405 MB
+     - 11 min 58 s, 4,290 MB
    * - ``osd_demap``
-     - ``5997de9``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_demap``
-     - 105,024
-     - 13,230
-     - 7,244
+     - 123,613
+     - 15,367
+     - 7,870
      - 136 in flops
-     - +961.8
-     - +889.7
-     - 3 min 2 s, 188 MB
-     - 1 min 7 s, 517 MB
+     - +857.1
+     - +491.7
+     - 6 min 20 s, 203 MB
+     - 17 min 58 s, 585 MB
    * - ``osd_upd``
      - ``280bd08``
      - ``make synth-unit UNIT=osd_upd``
@@ -205,18 +218,18 @@ peak resident memory of the job. The results are listed below.
      - +83.3
      - +83.3
      - 63 min 44 s, 1,728 MB
-     - over 9 min, 5,321 MB (timing model not yet written)
+     - over 9 min, 5,321 MB (timing model not written)
    * - ``osd_acq``
-     - ``205e25f``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_acq``
-     - not finished
-     - 
-     - 
-     - 
-     - not timed
-     - 
-     - 
-     - 
+     - 782,058
+     - 98,207
+     - 49,857
+     - 8,832 in 6 macros, 2,820 in flops
+     - +784.4
+     - +625.9
+     - 32 min 35 s, 541 MB
+     - 2 min 55 s, 2,833 MB
    * - ``osd_ctx``
      - ``d7c4ee0``
      - ``make synth-unit UNIT=osd_ctx``
@@ -240,29 +253,31 @@ peak resident memory of the job. The results are listed below.
      - 0 min 37 s, 169 MB
      - 0 min 17 s, 181 MB
 
-The flow's speed script maps every module but ``osd_tr_interp``. There the
-speed script ran 29 minutes in ABC without finishing, after 21 minutes for
-``osd_tr_nco``, so that module is mapped with Yosys's one-pass script
-(``SYN_FAST=osd_tr_interp``, the default). Its timing is a little
-pessimistic as a result.
+Every unit but ``osd_upd``, ``osd_ctx`` and ``osd_regs`` was synthesized
+from the tree of commit ``11c53ce``. The RTL has changed since then in
+``osd_tr`` (derotator in three-product form), ``osd_mimo`` (input rotator),
+``osd_cpr`` (slip repair, test-phase constants by shifts and adds),
+``osd_demap`` (repaired-slip count), ``osd_upd`` (window RAM of 64 words,
+row shift) and ``osd_acq`` (FFT constants by shifts and adds), and none of
+these changes has been synthesized at the default size except the phase
+search metric alone (section 5). ``osd_upd`` was started again on the tree
+of ``11c53ce`` and had not finished when these figures were taken, so its
+row and the other two rows keep the figures of their earlier commits. No
+unit has a failing path between registers at 2,500 ps.
 
-``osd_tr`` is the Gardner-detector version of the unit. A version with a
-clock-tone matrix detector is being designed, and it will need its own run.
+The flow's speed script maps every module but those of ``SYN_FAST``. In
+``osd_tr_interp`` it ran 29 minutes in ABC without finishing, so that module
+is mapped with Yosys's one-pass script (the default ``SYN_FAST``). In
+``osd_cpr`` the speed script did not finish twice: after 94 minutes in ABC
+in an earlier run, and after 25 minutes in generic synthesis on a loaded
+machine in this one, which was stopped in favour of the one-pass script on
+every ``osd_cpr`` module (``SYN_FAST="osd_tr_interp osd_cpr*"``). The
+one-pass script gives a slightly pessimistic timing. ``osd_cpr`` holds
+107,408 flops per lane, most of them in the window line and carried terms
+of the phase search (``osd_cpr_window``, 367,888 cells).
 
-``osd_tr`` and ``osd_acq`` have no netlist yet, and the run of ``osd_cpr``
-(restructured) was still mapping its last modules in ABC after 95 minutes.
-The run of ``osd_tr`` with the speed script on every module was stopped
-after 69 minutes, 29 of them in ABC on ``osd_tr_interp``, and the run with
-the one-pass script on that module (the default now) takes about 45 minutes,
-which did not fit beside the other units. ``osd_acq`` holds about as much
-logic as ``osd_upd``, whose run took 63 min 44 s, and was not started for
-the same reason.
-
-The ``osd_cpr`` of the landing before the restructuring was started as well
-and stopped after 12 minutes in generic synthesis, so that the restructured
-unit could take its place. Its multiplier report counted 960 test-phase
-products with a constant operand per lane, twice the number of the
-restructured unit.
+The top has not been timed from the units' timing models at the default
+size, because the timing model of ``osd_upd`` was never written (section 6).
 
 5 Contents against the specification
 ====================================
@@ -271,9 +286,9 @@ The specification fixes the arithmetic and the state of every unit, and the
 table below sets what it requires next to what was built, per instance of
 the unit. Required multipliers are counted from the unit specifications,
 and built multipliers are those left by ``wreduce`` before Booth mapping,
-from ``multipliers.txt`` of the unit's run, except ``osd_mimo`` whose run
-predates that report and whose products are counted from the RTL. A width is given as the two operand
-widths in bits.
+from ``multipliers.txt`` of the unit's run (section 4), corrected by hand
+for the changes made since that run where the row says so. A width is given
+as the two operand widths in bits.
 
 .. list-table:: Arithmetic and storage per unit instance
    :header-rows: 1
@@ -286,10 +301,13 @@ widths in bits.
    * - ``osd_tr``
      - 192 Farrow products (three Horner steps for each of 64 sample
        components), 32 complex derotation products, 32 Gardner products
-     - 192 (128 of 15 x 9, 64 of 14 x 9), 128 of 9 x 12 (derotation in
-       four-product form), 32 of 11 x 10
+     - 192 (128 of 15 x 9, 64 of 14 x 9), 96 derotation products in
+       three-product form since the run (32 of 12 x 10, 64 of 9 x 13), 224
+       clock-tone products (128 of 10 x 10, 64 of 10 x 11, 32 of 11 x 10)
+       and one 16 x 16 for the determinant
      - elastic buffer
-     - no netlist yet
+     - 29,944 flops, 23,143 bits of flop arrays (elastic buffer and
+       sample history)
    * - ``osd_mimo``
      - 352 complex products (4 P NTAPS)
      - 1,056 real products in three-product form (352 of 10 x 12, 704 of
@@ -300,32 +318,40 @@ widths in bits.
      - 16 test phases for each of 16 symbol positions and polarizations,
        fourth power for Viterbi-Viterbi, 96 complex tracker products, 16
        complex derotation products
-     - 480 products with a constant operand (30 for each of the 16 test-phase
-       metric instances, 12 x 6 to 12 x 11), 96 squares (11 x 11 and 8 x 8),
+     - test-phase constants by shifts and adds since the run (480 constant
+       products in the run), 96 squares (11 x 11 and 8 x 8),
        288 tracker products in three-product form (12 x 17, 16 x 13), 64 of
        12 x 12 (derotation in four-product form), 16 of 12 x 12 (output),
        68 gradient products (12 x 14, 13 x 13)
-     - window line of the phase search
-     - no netlist yet
+     - window line of the phase search, slip delay line of 32 + K P
+       symbols
+     - 107,408 flops in the run, before the delay line was added
    * - ``osd_demap``
      - LLR scale products and symbol energies of 16 symbol positions
      - 96 (64 of 14 x 9, 32 of 12 x 12)
      - accumulators and counters
-     - 7,244 flops, no RAM
+     - 7,870 flops, no RAM
    * - ``osd_upd``
      - 176 complex products per update (16 NTAPS), 44 complex rotation
        products of apply-frequency, error products
      - 528 of 16 x 11 and 10 x 17 (three-product form), 132 rotation
        products (16 x 16, 17 x 16), 24 error and step products of 16 x 16,
-       88 squares of 12 x 12 for the tap energy, 11 with a constant operand
-     - master taps of four contexts (8,448 bits), capture RAM of 80 words of
-       880 bits (70,400 bits)
-     - 66,912 flops, 114,688 macro bits in 14 register files
+       88 squares of 12 x 12 for the tap energy, none with a constant operand
+       since the tap offsets became shifted adds (11 in the run)
+     - master taps of four contexts (8,448 bits), window RAM of 64 words of
+       880 bits (56,320 bits)
+     - 66,912 flops and 114,688 macro bits in 14 register files of 128 words
+       in the run, 14 register files of 64 words (57,344 bits) since
    * - ``osd_acq``
-     - fourth power of P samples, 256-point FFT at P samples per cycle, periodogram power, header correlation by counts (no products)
-     - no netlist yet
+     - fourth power of P samples, 256-point FFT at P samples per cycle,
+       periodogram power, header correlation by counts (no products)
+     - 132 of 16 x 16 in the 33 FFT complex products (four-product form),
+       48 for the fourth power (24 of 12 x 12, 24 of 16 x 16), 16
+       periodogram squares, 2 threshold products, 84 in the singularity
+       check (64 of 7 x 7), and 4 constant products removed since the run
      - periodogram of 256 bins, 32 words of 248 bits (7,936 bits)
-     - no netlist yet
+     - 49,857 flops, 8,832 macro bits in 6 register files, 2,820 bits of
+       flop arrays
    * - ``osd_ctx``
      - none
      - none
@@ -337,9 +363,10 @@ widths in bits.
      - registers and shadow registers
      - 1,674 flops
 
-The capture RAM of ``osd_upd`` is 80 words deep and is built from 14
-register files of 128 words by 64 bits, so 44,288 of its 114,688 macro bits
-are never used. The periodogram RAM of ``osd_acq`` is six register files of
+The window RAM of ``osd_upd`` is now 64 words deep (four banks of 16
+entries, the served and the captured slot sharing one) and is built from 14
+register files of 64 words by 64 bits, so 1,024 of its 57,344 macro bits
+are unused, against 44,288 of 114,688 with the former depth of 80. The periodogram RAM of ``osd_acq`` is six register files of
 32 words by 46 bits (8,832 bits for 7,936). The ROMs that Yosys finds in the
 sine and cosine tables and in the demapper's logarithm tables are constant
 tables mapped to logic and are not counted as RAM.
@@ -354,26 +381,24 @@ for the owner of the unit to decide.
      - Logic
      - Size
    * - ``osd_cpr``
-     - The test-phase products of the phase search are general multipliers
-       with a constant operand. The 15 distinct constants of the 16 test
-       phases could be shifts and adds (canonical signed digits).
-     - 480 products of 12 bits by 6 to 11 bits per lane
-   * - ``osd_cpr``
      - The derotation and output products use the four-product form of a
        complex product, where the rest of the design uses three.
      - 80 products of 12 x 12 per lane, 20 of them avoidable
+   * - ``osd_acq``
+     - The FFT complex products use the four-product form. The three-product
+       form needs the data pre-add registered one stage earlier.
+     - 132 products of 16 x 16, 33 of them avoidable
    * - ``osd_tr``
-     - The derotator uses the four-product form of a complex product.
-     - 128 products of 9 x 12 per lane, 32 of them avoidable
-   * - ``osd_upd``
-     - The capture RAM depth (80) rounds up to the 128-word register file.
-       A 64-word and a 32-word macro side by side, or a depth of 64 if the
-       pairing allows it, would fit.
-     - 44,288 unused macro bits
-   * - ``osd_upd``
-     - The apply-frequency rotation index and the centroid moment multiply
-       by the constant tap offset with general multipliers.
-     - 11 small multipliers
+     - The NCO holds 32 copies of the 256-entry sine table as logic, two
+       lookups per sample.
+     - part of ``osd_tr_nco`` (141,885 cells per lane)
+
+The test-phase constants of ``osd_cpr``, the derotator of ``osd_tr``, the
+window RAM depth of ``osd_upd`` and the constant tap-offset products of
+``osd_upd`` were listed here before and have been changed. The phase search
+metric alone went from 17,949 cells (2,302 um2, 1,468 flops, +1,358.7 ps)
+to 12,952 cells (1,817 um2, 1,484 flops, +1,407.8 ps), about 7,770 um2 less
+per lane (``make synth-unit UNIT=osd_cpr_metric``).
 
 6 Full build
 ============
@@ -381,10 +406,12 @@ for the owner of the unit to decide.
 ``make synth`` runs every unit of section 4, synthesizes the glue of
 ``osd_top`` and ``osd_lane`` with the units as black boxes, and times the
 top with the timing model of every unit. That last step has not been made at
-the default size yet, because ``osd_tr`` and ``osd_acq`` have no netlist and
-the run of ``osd_cpr`` was still in ABC when these figures were taken
-(section 4), so the block as a whole has no slack figure yet. The glue
-itself was synthesized, with the figures below.
+the default size, because OpenSTA did not finish the timing model of
+``osd_upd`` within its 6 GB limit in the earlier run, and the run of this
+tree was still in synthesis (section 4). The block as a whole therefore has
+no slack figure, and the paths through unit ports are timed only in the runs
+of the units alone, against the block's port delays. The glue itself was
+synthesized, with the figures below.
 
 .. list-table:: Glue of osd_top at the default size
    :header-rows: 1
@@ -403,16 +430,18 @@ itself was synthesized, with the figures below.
      - 0 min 8 s, 369 MB
      - ``make synth``, glue netlist
 
-The cells of the finished units add up as follows, each counted once per
-instance: 4 x 1,136,279 (``osd_mimo``) + 4 x 105,024 (``osd_demap``) + 1 x
-1,425,751 (``osd_upd``) + 1 x 9,779 (``osd_ctx``) + 1 x 9,436 (``osd_regs``)
-+ 37 = 6,410,215 cells and 771,146 um2 of standard cells. This is a lower
-bound for the block, because the units without a netlist are not counted.
+The cells of the units add up as follows, each counted once per instance:
+4 x 571,735 (``osd_tr``) + 4 x 1,132,622 (``osd_mimo``) + 4 x 1,207,101
+(``osd_cpr``) + 4 x 123,613 (``osd_demap``) + 1 x 1,425,751 (``osd_upd``) +
+1 x 782,058 (``osd_acq``) + 1 x 9,779 (``osd_ctx``) + 1 x 9,436
+(``osd_regs``) + 37 = 14,367,345 cells and 1,794,154 um2 of standard
+cells, plus the register-file macros. The four lanes are 84 % of the cells,
+and ``osd_cpr`` is the largest unit of a lane.
 
 7 Worst paths
 =============
 
-No path between registers fails in the units that finished. The worst path
+No path between registers fails in any unit. The worst path
 of each unit is listed below, with its start and end named by the RTL
 register (the mapped netlist names its flops after their input logic).
 
@@ -424,16 +453,31 @@ register (the mapped netlist names its flops after their input logic).
      - End
      - Logic
      - Slack (ps)
+   * - ``osd_tr``
+     - ``u_interp.frac_e_q`` (fractional delay of a sample)
+     - interpolator output beat
+     - last Horner step of the Farrow interpolator, 15 x 9 multiply and add
+     - +906.1
    * - ``osd_mimo``
-     - ``stage_tag[1].bank``
-     - ``u_slice.prod_by_re`` (slice ``g_out[1].g_sym[4]``)
+     - ``stage_tag[0].bank``
+     - ``u_slice.prod_by_im`` (slice ``g_out[1].g_sym[0]``)
      - bank select of the 2 x 44 taps, tap pre-add, 9 x 13 multiply
-     - +349.6
+     - +349.2
+   * - ``osd_cpr``
+     - tracker tap ``jtap_re``
+     - ``g_track[k].u_track.prod_c_q``
+     - tap pre-add of the three-product form and its 16 x 13 multiply
+     - +321.4
    * - ``osd_demap``
-     - stage-1 beat flags
-     - ``weight_s2``
-     - payload weight of 16 symbols summed in one stage
-     - +961.8
+     - ``u_gain.gain_next`` (output gain)
+     - ``u_sym.gain_term`` of every symbol slice
+     - gain update and the 16QAM level product of each slice
+     - +857.1
+   * - ``osd_acq``
+     - ``u_hdr.best_q`` (header search best count)
+     - ``u_hdr.row_q``
+     - comparison of the best count and the row-shift decision
+     - +784.4
    * - ``osd_upd``
      - ``post_ctx_q`` (post-slot context)
      - ``g_rot[k].u_rot.im_q`` (tap rotation)
@@ -475,28 +519,32 @@ the merged modules inside each unit, from the same runs.
      - Largest modules inside, cells each (instances)
    * - ``osd_tr``
      - 4
-     - not finished
-     - 
+     - 571,735
+     - ``osd_tr_interp`` 192,764 (x1), ``osd_tr_ted`` 150,456 (x1),
+       ``osd_tr_nco`` 141,885 (x1), ``osd_tr_buf`` 33,346 (x1)
    * - ``osd_mimo``
      - 4
-     - 1,136,279
-     - ``osd_mimo_slice`` 69,237 (x16)
+     - 1,132,622
+     - ``osd_mimo_slice`` 69,023 (x16)
    * - ``osd_cpr``
      - 4
-     - not finished
-     - 
+     - 1,207,101
+     - ``osd_cpr_window`` 367,888 (x1), ``osd_cpr_phase`` 153,045 (x1),
+       ``osd_cpr_track`` 40,921 (x8), ``osd_cpr_metric`` 15,892 (x16)
    * - ``osd_demap``
      - 4
-     - 105,024
-     - ``osd_demap_sym`` 5,781 (x16), ``osd_demap_acc`` 2,099 (x1), ``osd_demap_db_0`` 880 (x2)
+     - 123,613
+     - ``osd_demap_sym`` 6,572 (x16), ``osd_demap_gain`` 4,134 (x1),
+       ``osd_demap_acc`` 2,099 (x1)
    * - ``osd_upd``
      - 1
      - 1,425,751
      - ``osd_upd_lane`` 101,805 (x4), ``osd_upd_out`` 89,562 (x4), ``osd_upd_post`` 84,239 (x1)
    * - ``osd_acq``
      - 1
-     - not finished
-     - 
+     - 782,058
+     - ``osd_acq_foe`` 40,090 (x1), ``osd_acq_sing`` 15,432 (x4),
+       ``osd_acq_fft`` 15,102 (x1), ``osd_acq_hdr`` 10,633 (x4)
    * - ``osd_ctx``
      - 1
      - 9,779
@@ -507,10 +555,12 @@ the merged modules inside each unit, from the same runs.
      - none
 
 Only ``osd_ctx`` and ``osd_regs`` fit one layout run together at the default
-size. ``osd_demap`` at about 105,000 cells is above the limit, but its symbol
-slice (5,781 cells) and its accumulator are small pieces. The MIMO slice
-alone is 69,237 cells, so ``osd_mimo`` goes to layout at the reduced size
-(one subcarrier, P = 2, 7 taps) or as its top module with one slice.
+size. ``osd_demap`` at about 124,000 cells is above the limit, but its symbol
+slice (6,572 cells) and its accumulator are small pieces. The MIMO slice
+alone is 69,023 cells, so ``osd_mimo`` goes to layout at the reduced size
+(one subcarrier, P = 2, 7 taps) or as its top module with one slice. Every
+unit of a lane is above the limit at the default size, and so are
+``osd_upd`` and ``osd_acq``.
 
 9 Layout
 ========
@@ -691,10 +741,14 @@ The other pieces have no layout result yet, as listed below.
    * - Piece
      - State
    * - ``osd_demap``
-     - stopped in detailed routing when the time ran out. It has 30,968
-       cells after synthesis (3,936 square micrometres), and clock tree
-       synthesis inserted 5,373 hold buffers for 2,338 endpoints, the
-       worst at -266.8 ps before repair.
+     - two attempts, both ended in detailed routing. The first was stopped
+       when the time ran out, after clock tree synthesis had inserted 5,373
+       hold buffers for 2,338 endpoints (worst -266.8 ps before repair).
+       The second, from the tree of ``11c53ce`` with 5,884 hold buffers,
+       ran out of the run's 7 GB limit at 20 % of the first routing
+       iteration (6.9 GB resident, no violations so far), after 1 h 7 min
+       of placement and 45 min of global routing. The piece has 30,968
+       cells after synthesis (3,936 square micrometres).
    * - ``osd_tr_interp``
      - not run, for time
    * - ``osd_mimo_slice``
@@ -730,5 +784,36 @@ reset. The results are listed below.
      - ``tvalid`` and ``tlast`` of both streams, six events
      - not run, no routed netlist
 
-No top-level test has been run on a netlist, because ``osd_top`` has not
-been synthesized at the layout size.
+``make gl-netlist`` maps ``osd_top`` at the layout size in one Yosys job,
+keeping every module, with the steps of section 3 except that ABC uses the
+one-pass script. It writes ``generic.v`` (generic gates and flops, just
+before cell mapping) and ``netlist.v`` (ASAP7 cells and register files).
+``make gl-smoke`` runs the ``smoke`` test on the netlist in Verilator, with
+``tb_osd`` in its netlist mode (no probes into the RTL, the chained model
+stepped from the ports). ``make gl-reset`` runs ``dv/gl/tb_gl_osd_top.v`` in
+Icarus with every flop unknown, the inputs idle and reset held for three
+cycles, and fails unless the valids, both TLAST outputs, PREADY, PSLVERR and
+``irq`` are known in reset and in each of the 32 cycles after it, and a read
+then completes with known PRDATA. ``GL_MODE=generic`` runs either test on
+``generic.v``. The results are listed below.
+
+.. list-table:: Gate-level runs of osd_top at the layout size
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make gl-netlist``
+     - ``generic.v`` written after 17.5 min at 3.39 GB peak, with 95,335
+       flops and about 1.16 million gates. Cell mapping had mapped 11 of 61
+       modules after 26 min and was stopped to free memory, so there is no
+       mapped netlist.
+   * - ``make gl-smoke GL_MODE=generic``
+     - not run to the end. Verilator was killed by the out-of-memory killer
+       at 5.1 GB after 5.5 min on a machine shared with other builds.
+   * - ``make gl-reset GL_MODE=generic``
+     - not run to the end. The Icarus compile was killed by the
+       out-of-memory killer at 9.5 GB after about 31 min.
+
+The ASAP7 cell models, the flops with asynchronous reset included, compile
+and simulate in Verilator 5.052 on a small netlist, so only the size of the
+flat design stands in the way.

@@ -40,8 +40,7 @@ SF_BER_LIMIT = 0.05            # a wrong quadrant or frame gives 0.25 or more
     ("edge_rs8", 0),
     ("edge_rs8", 1),
     ("pol_singular", 0),
-    pytest.param("dgd_half", 0, marks=pytest.mark.xfail(
-        reason="known issue: 16QAM at DGD of T/2 tracks about 2.7 dB below the channel SNR")),
+    ("dgd_half", 0),
     pytest.param("rot50k_after_dgd", 0, marks=pytest.mark.xfail(
         reason="known issue: 16QAM at DGD of T/2 tracks about 2.2 dB below the channel SNR")),
 ])
