@@ -27,34 +27,38 @@ numbering is a resolved entry.
      - Run time. The floating-point receiver takes about 70 s of one core
        per test.
    * - 2
-     - The fixed-point penalty misses 0.3 dB on three cases that put a
-       rotation or a sampling offset next to a DGD near half a symbol:
-       ``corner_dgd_half`` subcarrier 1 by 0.41 dB mean and 0.86 dB worst,
-       ``fxp_rot50k_after_dgd`` by 1.25 and 0.56 dB mean, and
-       ``fxp_rot50k_before_dgd`` subcarrier 1 by 4.31 dB mean, where the RTL
-       reaches TRACK two superframes after the model (all ``make
-       test-top``). ``full_mix`` and ``full_mix_b`` now pass. On
-       ``fxp_full_mix_b`` subcarrier 0 the RTL is 1.0 dB better than the
-       model, which reaches TRACK later on that case.
-     - Not analysed further. The rotation after the DGD (entry 7) and the
-       late lock of ``rot50k_before_dgd`` subcarrier 1 are the likely
-       causes.
+     - The fixed-point penalty misses 0.3 dB on the cases that put a
+       rotation after a DGD near half a symbol, and on
+       ``corner_dgd_half``: ``corner_dgd_half`` by 0.38 and 0.36 dB mean
+       (0.50 and 0.77 dB worst), ``fxp_rot50k_after_dgd`` by 1.11 and 0.54
+       dB mean, and ``fxp_rot50k_after_16qam_full`` (default build, 16QAM)
+       by 1.26 and 2.57 dB mean on two subcarriers, where the RTL reaches
+       TRACK two to four superframes after the model on every subcarrier
+       (all ``make test-top``). ``fxp_rot50k_before_dgd`` now passes (0.12
+       and 0.09 dB mean). On ``fxp_full_mix_b`` subcarrier 0 the RTL is
+       1.0 dB better than the model, which reaches TRACK later on that
+       case.
+     - The rotation after the DGD is entry 7. On ``corner_dgd_half`` the
+       floating-point receiver now restarts CMA on the other sample parity
+       (entry 6) and the RTL does not. The model settles CMA after 128
+       updates against the 800 of the register reset (entry 32), and on
+       ``rot50k_before_dgd`` subcarrier 1 the RTL's header search found
+       the Y header one symbol early before the row-shift change, cause
+       not found.
    * - 3
-     - 16QAM BER misses 0.5 dB of theory at 1e-2 on two of eight RTL
-       subcarriers with the gain-referenced levels, the LLR rounding rule
-       and the reset steps: at 13.9 dB the implied SNR is 0.47 and 0.49 dB
-       below the channel on ``ber_16qam`` (met), 0.37 and 0.54 dB on
-       ``ber_16qam_r1`` and 0.46, 0.74, 0.47 and 0.47 dB on the default
-       build (``ber_16qam_full``), all ``make test-top``. The
-       floating-point receiver is at 0.44 dB (``make test-py``). Three
-       design attempts have been made.
-     - Most of the excess comes in bursts of 70 to 100 symbols on one
-       polarization from quarter-turn slips of the phase search, which the
-       pilots correct after ``slip_pilots`` pilots (``osd_demap`` unit
-       document, section 4.4). With the 16QAM CMA step one smaller
-       (``STEPS_16QAM`` 0x09070006) the reduced-build cases gave 0.36 to
-       0.49 dB on the former timing detector, but that step needs more
-       than the CMA allowance of 800 updates on the model.
+     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build by a
+       hundredth: with the look-ahead slip repair ``ber_16qam_full`` is at
+       0.41, 0.51, 0.42 and 0.43 dB and ``ber_16qam_b_full`` at 0.51,
+       0.35, 0.50 and 0.50 dB, where subcarrier 2 also shows an unrepaired
+       burst of 52 symbols (``make test-top``). On the reduced build
+       ``ber_16qam`` (0.40 and 0.35 dB), ``ber_16qam_r1`` (0.39 and 0.43
+       dB) and ``ber_16qam_b`` (0.44 and 0.31 dB) meet it. The
+       floating-point receiver is at 0.37 to 0.43 dB on the default-build
+       samples (``make study-slips``).
+     - Slips corrected by the counted rule are not repaired (entry 39),
+       and the RTL slips more often than the floating-point receiver
+       (entry 40). Four design attempts have been made, the last the slip
+       repair.
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
@@ -64,22 +68,37 @@ numbering is a resolved entry.
        off-diagonal terms of the tracker reach about 0.26 at 50 krad/s,
        which is the engine's lag.
    * - 6
-     - At a DGD of T/2 the floating-point model with the clock-tone
-       detector reaches TRACK on ``dgd_half`` and ``rot50k_after_dgd``
-       subcarrier 0 (16QAM) but tracks 2.7 and 2.2 dB below the channel
-       SNR, against the 16.5 dB of ``test_case_acquires_and_holds``
-       (``make test-py``, expected to fail).
-     - The equalizer's residual at this DGD with a 16QAM phase search.
-       Not analysed further.
+     - At a DGD of exactly T/2 the in-phase clock tone averages to zero,
+       so the sample parity of the initial spike is decided by noise, and
+       on the wrong parity 16QAM loses 1.2 dB against the same case at DGD
+       0 (``make study-dgd``). The floating-point receiver now restarts
+       CMA once on the other parity when a row's largest tap holds less
+       than 3/4 of its energy halfway to the settle count, and
+       ``dgd_half`` subcarrier 0 is then 0.17 dB below its case at DGD 0
+       (17.19 dB at an 18 dB channel, ``make test-py``). The RTL does not
+       have the check. QPSK on ``dgd_half`` does not reach TRACK within
+       four superframes on the floating-point receiver
+       (``make study-dgd``).
+     - The check was found on the floating-point model. Its RTL form (a
+       spread flag in the post-slot report of ``osd_upd``, a restart on
+       the other parity ordered by ``osd_ctx``) has not been specified,
+       reviewed or built. The check does not catch the wrong parity at 0
+       and 22.5 degrees, where the rows end one symbol apart.
    * - 7
-     - A polarization rotation of 50 krad/s after a DGD of T/2 costs
-       1.82 dB on the floating-point model with the three-tap tracker and
-       the timing loop held, against 13.4 dB with one tap. Before the DGD
-       it costs 0.28 dB (``dv/model/osd_trk_study.py --hold``, outside CI).
-     - A symbol-spaced filter cannot make a half-symbol delay near the
-       band edge, so the side taps cancel only part of the crosstalk. Five
-       taps gain 0.8 dB more at 20 dB but need one more beat of lookahead
-       at every P.
+     - A polarization rotation of 50 krad/s after a DGD of T/2 is not
+       followed. The input rotator of ``osd_mimo`` is built in the RTL and
+       both models, with step and leak from ``CTX_ROT``, but at its
+       specified error (taken before the tracker) the best setting that
+       costs no static case (step 2^-7, leak 2^-8) leaves 1.48 dB (QPSK)
+       and 1.74 dB (16QAM) at 20 dB, against 2.22 and 2.29 dB without it,
+       and 0.34 and 0.32 dB with the rotation before the DGD (``make
+       study-rot``). The register reset leaves the rotator off.
+     - With the error taken before the tracker, a larger step pulls the
+       tracker's own correction into the input (step 2^-5 leaves 0.25 dB
+       after the DGD but costs 1.45 dB before it). The error taken after
+       the tracker gives 1.06 dB at 20 dB with no loss before the DGD on
+       the floating-point model, and the five-tap tracker was not tried.
+       Both need a change of the specification.
    * - 8
      - The chained model of the scoreboard is compared with the LLR and
        status streams only. APB read data, PSLVERR and ``irq`` are not
@@ -94,18 +113,20 @@ numbering is a resolved entry.
      - They are independent of the RTL only through the unit document. The
        C++ models of every unit, ``osd_regs`` included, are independent.
    * - 15
-     - The default build is not synthesized end to end. ``make synth``
-       runs the units as separate jobs with their repeated modules mapped
-       once, and ``osd_mimo``, ``osd_demap``, ``osd_upd``, ``osd_ctx`` and
-       ``osd_regs`` are timed alone with no failing register-to-register
-       path (``osd_upd`` tightest at +83 ps). ``osd_tr`` with the
-       clock-tone detector, ``osd_cpr`` and ``osd_acq`` have no netlist,
-       and the top is not timed from the units' timing models
-       (implementation document, sections 4 and 6).
-     - Run time. ``osd_cpr`` was stopped after 94 minutes in ABC, the
-       former ``osd_tr`` after 69 minutes, and ``osd_acq`` holds about as
-       much logic as ``osd_upd``, which took 64 minutes. The timing model
-       of ``osd_upd`` needs more than 6 GB in OpenSTA.
+     - The default build is synthesized unit by unit but not timed as a
+       whole. Every unit has a netlist and no failing register-to-register
+       path at 2,500 ps (``osd_cpr`` tightest at +321.4 ps, ``osd_upd``
+       +83.3 ps from an earlier commit), but the top is not timed from the
+       units' timing models, so the paths through unit ports are timed
+       only against the block's port delays (implementation document,
+       sections 4 and 6). The RTL changes of this revision (input rotator,
+       slip repair, window RAM, row shift, three-product derotator) are
+       not synthesized at the default size.
+     - The timing model of ``osd_upd`` needs more than 6 GB in OpenSTA and
+       was not written, and the run of ``osd_upd`` on the latest tree did
+       not finish beside the other work. ``osd_cpr`` is mapped with the
+       one-pass ABC script after the speed script did not finish twice.
+       Two attempts have been made.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
@@ -121,16 +142,17 @@ numbering is a resolved entry.
      - More default-build seeds were left out to keep CI time down.
    * - 24
      - The phase margins of the clock-tone loop at the default gains are
-       47 to 66 degrees with the window and the loop latency
-       (``osd_tr`` unit document, section 11). The margins of the centroid
-       path (71, 74 and 68 degrees) still assume taps that follow a timing
-       change at once, and fall to 44, 34 and 18 degrees with a tap
-       response of 1,024 cycles.
-     - The taps respond far more slowly than that (less than 0.01 tap in
-       1,000 cycles in CMA on the floating-point model). The centroid term
-       now counts only the part off the nearest whole tap and is a slow
-       correction behind the detector. The margins at the measured
-       response were not computed.
+       47 to 66 degrees with the window and the loop latency (``osd_tr``
+       unit document, section 11). The centroid path is not a stable loop
+       on its own: with the measured tap response (the centroid moved at
+       most 0.021 tap in 35,584 cycles after a quarter-sample timing step
+       in TRACK, so at least 430,000 cycles) its margins are -65, -59 and
+       -51 degrees (-57, -51 and -42 with ``cent_kp`` 5 and ``cent_ki``
+       11).
+     - Measured on one case (``dgd_half_psp0`` subcarrier 0, TRACK) with
+       ``dv/unit/osd_upd/tap_response.py``, which is not a make target.
+       The detector carries the timing and the centroid term is a slow
+       correction behind it. The response in CMA was not measured.
    * - 26
      - ``trk_step`` below 7 makes the QPSK tracker loop oscillate.
      - The tracker update lands about 31 beats after its symbols at P = 8,
@@ -166,19 +188,18 @@ numbering is a resolved entry.
        build runs in ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
-       met on every case of its matrix but one. On the RTL, 11 of the 12
-       lone acquisitions reach TRACK within 32,768 symbols (14,188 to
-       29,164), and ``acq_dgd_psp22_c1`` (16QAM, -100 ppm, 22.5 degrees)
-       takes 52,404 after one failed attempt (``make test-top``). On the
-       floating-point model 11 of the 12 cases pass and ``dgd_half_psp22``
-       subcarrier 3 ends in BACKOFF (``test_osd_dgd_matrix.py``, outside
-       CI). Every one of the 12 cases holds frame lock for eight
-       superframes or more on the RTL (``dgd_half_psp*``, ``make
-       test-top``, and ``dgd_half_psp*_b``, ``make test-dgd``).
-     - The row shift always delays the earlier row, so a later row can end
-       two taps from the edge of the span, and ``dgd_half_psp22``
-       subcarrier 3 is sensitive to the loop gains in SYNC. Not analysed
-       further.
+       met on every case of its matrix. On the RTL all 12 lone
+       acquisitions reach TRACK within 32,768 symbols (14,284 to 29,248,
+       ``acq_dgd_*``, ``make test-top``) and every case holds frame lock
+       for eight superframes or more (``dgd_half_psp*``, ``make
+       test-top``, and ``dgd_half_psp*_b``, ``make test-dgd``). On the
+       floating-point model all 12 pass (``test_osd_dgd_matrix.py``,
+       outside CI).
+     - Kept as a record, because ``acq_dgd_psp22_c1`` passes only since
+       this revision (25,376 symbols, was 52,404) and its cause was not
+       pinned down: the row shift now takes its direction from the held
+       centroid, but both rows sat on the centre tap when the headers were
+       found one symbol apart.
    * - 31
      - The determinant threshold of the timing detector does not separate
        noise windows from signal windows at 256 symbols: the median of the
@@ -198,43 +219,110 @@ numbering is a resolved entry.
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
        goal on ``osd_regs`` and ``osd_ctx`` only. ``osd_demap`` (30,968
-       cells) was stopped in detailed routing, and ``osd_tr_interp``,
-       ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq`` and ``osd_cpr``
-       have not been laid out (implementation document, section 9).
-     - Run time. One ``osd_mimo_slice`` alone is 44,555 cells at this size,
-       above what routes in one run's memory limit of 7 GB.
+       cells) ended in detailed routing in both attempts, the second when
+       the router ran out of the run's 7 GB limit at 20 % of its first
+       iteration. ``osd_tr_interp``, ``osd_mimo``, ``osd_tr``,
+       ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
+       (implementation document, section 9).
+     - Memory and run time. One ``osd_mimo_slice`` alone is 44,555 cells
+       at this size, above what routes within the limit, and the register
+       files of ``osd_upd`` and ``osd_acq`` have not been placed in a
+       layout.
    * - 34
      - Hold repair adds about a third more cells to each laid-out piece
-       (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,373 in
-       ``osd_demap`` before routing).
-     - The 50 ps hold uncertainty, and minimum input delays that do not
-       include the clock latency of the neighbouring unit, since ports are
-       timed against the ideal clock.
+       (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,884 in
+       ``osd_demap`` at clock tree synthesis).
+     - The 50 ps hold uncertainty, and minimum input delays that did not
+       include the clock latency of the neighbouring unit. The constraints
+       now time ports against a virtual clock with that latency
+       (implementation document, section 2), but no layout has been run
+       with them.
    * - 35
-     - No top-level test has been run on a synthesized netlist, and the
-       reset check from X in Icarus (``make pnr-gl-reset``) has run on the
-       routed ``osd_regs`` only, where every control output is known after
-       reset.
-     - ``osd_top`` has not been synthesized at the layout size, and the
-       model probes of ``tb_osd`` read RTL internals, so the testbench needs
-       a netlist mode without them.
+     - No top-level test and no reset check from X has run on a netlist of
+       the whole block. ``make gl-netlist`` wrote the generic netlist of
+       ``osd_top`` at the layout size (95,335 flops, about 1.16 million
+       gates) but not the mapped one, and ``make gl-smoke`` and ``make
+       gl-reset`` were killed for lack of memory (Verilator at 5.1 GB,
+       Icarus at 9.5 GB). ``make pnr-gl-reset`` has passed on the routed
+       ``osd_regs`` only.
+     - Size of the flat design on a machine shared with other builds, and
+       the cell mapping time of the whole block in one job. The netlist
+       mode of ``tb_osd`` compiles against the RTL but has not been
+       compiled against a netlist.
    * - 36
-     - Against the figures of the previous landing, four at once at
-       P = 2 now takes up to 26,280 symbols (``acq_four``, was 25,524), and
-       the worst fixed-point penalty of ``fxp_dgd_quarter`` is 0.29 dB on
-       subcarrier 1 (was 0.13 dB on every such case). Both are within
-       their targets.
-     - The clock-tone detector changes the timing of every lock. Not
+     - Against earlier revisions, four at once at P = 2 takes up to 26,364
+       symbols (``acq_four``, was 25,524 two revisions ago), and the worst
+       superframe of ``fxp_dgd_quarter`` subcarrier 1 is at 0.30 dB, on
+       the limit (was 0.13 dB two revisions ago). Both are within their
+       targets.
+     - The clock-tone detector changed the timing of every lock. Not
        analysed further.
    * - 37
-     - Fifteen RTL modules have no assertion at their end: the pipelined
-       arithmetic of ``osd_acq`` (``osd_acq_cmul``, ``osd_acq_corr``,
-       ``osd_acq_fft``, ``osd_acq_quad``, ``osd_acq_sdf``), of ``osd_cpr``
-       (``osd_cpr_metric``, ``osd_cpr_track``) and of ``osd_upd``
-       (``osd_upd_cmd``, ``osd_upd_err``, ``osd_upd_grad``,
-       ``osd_upd_lane``, ``osd_upd_out``, ``osd_upd_post``,
-       ``osd_upd_rot``, ``osd_upd_sum``). ``osd_lane`` and
-       ``osd_rst_sync`` are structural and have none either.
-     - Their parents check the handshakes and invariants around them, and
-       the C++ models compare their results every cycle. The local
-       assertions were not written.
+     - ``osd_lane``, ``osd_rst_sync`` and ``osd_top`` are structural and
+       have no assertion at their end, and ``osd_demap_db``,
+       ``osd_demap_sym`` and ``osd_tr_tree`` have only elaboration checks
+       of their parameters.
+     - The arithmetic modules of ``osd_acq``, ``osd_cpr`` and ``osd_upd``
+       now carry their own assertions. The six modules above were not
+       given concurrent ones.
+   * - 38
+     - The 16QAM penalty of the floating-point receiver at 14 dB and zero
+       linewidth is 0.53 dB with a phase-search window of 32 symbols and
+       0.41 dB with 48 or 64 (``make study-window``, one seed). By the
+       rule of the specification the register limit of the window goes to
+       64, but it is still 32 and the reset value 32.
+     - The gain comes from four slips against one on one seed. At 200 kHz
+       the larger windows lose 0.2 to 0.35 dB of output SNR at 20 dB.
+       Raising the limit changes the window line of ``osd_cpr`` and was
+       not done in this revision.
+   * - 39
+     - The slip repair leaves a slip unrepaired when an agreeing reference
+       is taken while the phase error is already part of the way to pi/4:
+       the reference phase moves with it and hides the crossing, so the
+       counted rule corrects the slip later without repair.
+       ``corner_slip_repair`` (``make test-top``) shows bursts of 89, 39
+       and 12 symbols, and ``ber_16qam_b`` subcarrier 0 a burst of 102
+       symbols. A pi error whose estimate sits at exactly pi takes an
+       undecided sign.
+     - A property of the specified rule (``osd_cpr`` unit document,
+       section 8.4). The unit test of ``osd_cpr`` runs at P = 8 only, and
+       its repair cases require one repaired polarization each, because
+       the emulated slip does not always take both.
+   * - 40
+     - The RTL slips more often than the floating-point receiver on the
+       same samples: two and five corrections in TRACK on ``ber_16qam``
+       against none on the floating-point receiver with its former rule,
+       and none and three on ``ber_16qam_r1`` against one and two (``make
+       study-slips`` for the floating-point side, the status records of
+       ``make test-top`` for the RTL).
+     - The fixed-point cause (metric width, test-phase quantization,
+       window sums, tracker rounding) was not looked for.
+   * - 41
+     - The input rotator adds two cycles to the lane. At P = 2 this brings
+       the stability limit of the frequency-tracking gain to 0.0318,
+       against the reset gain of 2^-5 = 0.03125.
+     - Computed from the loop latency, not measured. The margin table of
+       the frequency tracker in the ``osd_cpr`` unit document was not
+       updated.
+   * - 42
+     - The stand-alone chained model (``osd_chain_run``) disagrees with
+       the simulation on the DGD cases: context 1 stays in CMA to the end
+       of the file, and ``dgd_half_psp22`` on context 0 reaches TRACK at
+       12,908 symbols against 29,164 in the simulation.
+     - The chained model inside the testbench matches the RTL on these
+       cases. The stand-alone driver was not analysed.
+   * - 43
+     - The 33 FFT complex products of ``osd_acq`` use the four-product
+       form (132 multipliers of 16 x 16, 33 of them avoidable).
+     - The three-product form needs the data pre-add registered one stage
+       earlier in ``osd_acq_sdf`` and ``osd_acq_fft``, and was not
+       verified in time.
+   * - 44
+     - With the input rotator on (``CTX_ROT`` 0x00000807), the RTL and the
+       chained model disagree in the last bit of some LLRs and of the
+       status SNR after TRACK (``fxp_rot50k_after_dgd_rot``, ``make
+       test-top``).
+     - Cause not found. The rotator is off at the register reset, and the
+       unit test of ``osd_mimo`` compares the rotator with its model every
+       cycle without a mismatch, so the difference is in the lane's use of
+       the rotated samples or in the chained model's timing.
