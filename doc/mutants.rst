@@ -219,6 +219,19 @@ the 16QAM steps moved them (M20 now in ``osd_upd_err.sv``). On that
 revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
 ``make mutants-equiv`` proved M01, M10 and M13 again.
 
+The three-product derotator of ``osd_tr`` rewrote the line of row M05, and
+the slip repair of ``osd_cpr`` removed the line of row M08, so both rows
+left the table, and draws for ``osd_tr`` and ``osd_cpr`` appended rows M34
+and M35. Rows M03, M04, M12 to M17, M20 and M29 to M33 name their lines
+again where the derotator, the status record, the window RAM, the row shift
+and the rotator register moved them. In this revision's ``make mutants``
+every row but M35 was killed or recorded as a proof not run. Row M35 drops
+the reset of the tracker step of ``osd_cpr``, whose reset value is never
+read because the first beat after reset always loads it, and it is waived
+with that reason in ``dv/mutants/waivers.tsv``. The outcomes of M34 and M35
+are listed below, and the other rows keep the outcomes of the run in which
+they were first listed.
+
 .. list-table:: Mutant outcomes
    :header-rows: 1
    :widths: 7 13 9 13 10 34 7 7
@@ -263,14 +276,6 @@ revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
      - ``unit-osd_tr``, ERROR cycle 20: x[7].re got -76 expected 129
      - 89
      - 0
-   * - M05
-     - ``osd_tr``
-     - data
-     - ``arith_swap``
-     - killed
-     - ``unit-osd_tr``, ERROR cycle 17: y[0].re got 106 expected 108
-     - 93
-     - 0
    * - M07
      - ``osd_cpr``
      - control
@@ -279,14 +284,6 @@ revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
      - ``unit-osd_cpr``, [12003] ERROR ft_word 13006848, expected 0
      - 96
      - 17
-   * - M08
-     - ``osd_cpr``
-     - control
-     - ``bit_invert``
-     - killed
-     - ``unit-osd_cpr``, [30] ERROR beat 0 slip 1, expected 0
-     - 91
-     - 0
    * - M09
      - ``osd_cpr``
      - data
@@ -471,6 +468,22 @@ revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
      - ``unit-osd_upd``, MISMATCH cycle 81 rpt[0]: got ...400144004 expected ...400995820
      - 29
      - 59
+   * - M34
+     - ``osd_tr``
+     - data
+     - ``bit_invert``
+     - killed
+     - ``unit-osd_tr``, ERROR cycle 661: MU got 627336 expected 483080
+     - 70
+     - 0
+   * - M35
+     - ``osd_cpr``
+     - data
+     - ``drop_reset``
+     - survived, waived
+     - ``unit-osd_cpr`` passes, the reset value is never read
+     - 76
+     - 20
 
 
 6.2 Cost per row
@@ -510,7 +523,29 @@ of ``osd_regs`` then built in 24 s and a row of ``osd_mimo`` in 69 s on a
 loaded machine (``make mutants``), and the whole table with its proofs
 took 705 s on six cores.
 
+6.3 Test bug in the slip repair
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One more deliberate test bug, outside the drawn table, checks that the unit
+test of ``osd_cpr`` sees a repair that starts one symbol late. It changes
+the range test of ``repair_q`` in ``osd_cpr_repair.sv`` from ``<=`` to
+``<``, so the crossing symbol itself is left unrepaired. It was applied to
+a copy with ``scripts/mutants_run.sh`` and a one-row table, and
+``unit-osd_cpr`` killed it: ERROR beat 229 lane 7, x (94,158) against the
+expected (158,-94). It is not part of ``make mutants``.
+
 7 Waivers
 ---------
 
-No row is waived, and ``dv/mutants/waivers.tsv`` is empty.
+One row is waived, as listed below. The rule allows two at most.
+
+.. list-table:: Waived rows
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M35
+     - The reset value of ``cfg_trk_step`` is never read. The same reset
+       clears ``cfg_taken``, so the first valid beat loads the step before
+       any tracker update uses it. No equivalence proof was written.
