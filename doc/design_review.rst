@@ -143,8 +143,8 @@ test or run that covers it.
        default size every unit but ``osd_ctx`` and ``osd_regs`` is above
        the 40,000 cells of one layout run: per instance ``osd_tr``
        571,735, ``osd_mimo`` 1,132,622, ``osd_cpr`` 1,207,101,
-       ``osd_demap`` 123,613, ``osd_upd`` 1,425,751, ``osd_acq`` 782,058,
-       ``osd_ctx`` 9,779 and ``osd_regs`` 9,436 cells. At the layout size
+       ``osd_demap`` 123,613, ``osd_upd`` 1,407,718, ``osd_acq`` 782,058,
+       ``osd_ctx`` 9,779 and ``osd_regs`` 9,724 cells. At the layout size
        the block has 95,335 flops, so its units are laid out as pieces.
      - ``make synth-unit`` (implementation document, sections 4 and 8),
        ``make gl-netlist``

@@ -209,16 +209,16 @@ peak resident memory of the job. The results are listed below.
      - 6 min 20 s, 203 MB
      - 17 min 58 s, 585 MB
    * - ``osd_upd``
-     - ``280bd08``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_upd``
-     - 1,425,751
-     - 170,767
+     - 1,407,718
+     - 168,615
      - 66,912
      - 114,688 in 14 macros
-     - +83.3
-     - +83.3
-     - 63 min 44 s, 1,728 MB
-     - over 9 min, 5,321 MB (timing model not written)
+     - +88.1
+     - +88.1
+     - 69 min 20 s, 1,704 MB
+     - 5 min 16 s, 5,236 MB
    * - ``osd_acq``
      - ``11c53ce``
      - ``make synth-unit UNIT=osd_acq``
@@ -231,7 +231,7 @@ peak resident memory of the job. The results are listed below.
      - 32 min 35 s, 541 MB
      - 2 min 55 s, 2,833 MB
    * - ``osd_ctx``
-     - ``d7c4ee0``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_ctx``
      - 9,779
      - 1,235
@@ -239,31 +239,30 @@ peak resident memory of the job. The results are listed below.
      - 0
      - +1,415.1
      - +963.3
-     - 1 min 38 s, 179 MB
-     - 0 min 26 s, 183 MB
+     - 22 min 13 s, 172 MB
+     - 0 min 10 s, 184 MB
    * - ``osd_regs``
-     - ``bd76d7f``
+     - ``11c53ce``
      - ``make synth-unit UNIT=osd_regs``
-     - 9,436
-     - 1,298
-     - 1,674
+     - 9,724
+     - 1,425
+     - 1,882
      - 0
-     - +1,958.8
-     - +1,001.3
-     - 0 min 37 s, 169 MB
-     - 0 min 17 s, 181 MB
+     - +1,910.8
+     - +939.4
+     - 2 min 46 s, 170 MB
+     - 0 min 8 s, 183 MB
 
-Every unit but ``osd_upd``, ``osd_ctx`` and ``osd_regs`` was synthesized
-from the tree of commit ``11c53ce``. The RTL has changed since then in
+Every unit was synthesized from the tree of commit ``11c53ce``. The RTL has changed since then in
 ``osd_tr`` (derotator in three-product form), ``osd_mimo`` (input rotator),
 ``osd_cpr`` (slip repair, test-phase constants by shifts and adds),
 ``osd_demap`` (repaired-slip count), ``osd_upd`` (window RAM of 64 words,
 row shift) and ``osd_acq`` (FFT constants by shifts and adds), and none of
 these changes has been synthesized at the default size except the phase
-search metric alone (section 5). ``osd_upd`` was started again on the tree
-of ``11c53ce`` and had not finished when these figures were taken, so its
-row and the other two rows keep the figures of their earlier commits. No
-unit has a failing path between registers at 2,500 ps.
+search metric alone (section 5). No unit has a failing path between
+registers at 2,500 ps. Run times were taken on a machine shared with
+simulation builds, so they are upper bounds (``osd_ctx`` took 1 min 38 s
+alone in an earlier run).
 
 The flow's speed script maps every module but those of ``SYN_FAST``. In
 ``osd_tr_interp`` it ran 29 minutes in ABC without finishing, so that module
@@ -276,8 +275,7 @@ one-pass script gives a slightly pessimistic timing. ``osd_cpr`` holds
 107,408 flops per lane, most of them in the window line and carried terms
 of the phase search (``osd_cpr_window``, 367,888 cells).
 
-The top has not been timed from the units' timing models at the default
-size, because the timing model of ``osd_upd`` was never written (section 6).
+The top is timed from the units' timing models in section 6.
 
 5 Contents against the specification
 ====================================
@@ -405,13 +403,12 @@ per lane (``make synth-unit UNIT=osd_cpr_metric``).
 
 ``make synth`` runs every unit of section 4, synthesizes the glue of
 ``osd_top`` and ``osd_lane`` with the units as black boxes, and times the
-top with the timing model of every unit. That last step has not been made at
-the default size, because OpenSTA did not finish the timing model of
-``osd_upd`` within its 6 GB limit in the earlier run, and the run of this
-tree was still in synthesis (section 4). The block as a whole therefore has
-no slack figure, and the paths through unit ports are timed only in the runs
-of the units alone, against the block's port delays. The glue itself was
-synthesized, with the figures below.
+top with the timing model of every unit. It was run on the tree of
+``11c53ce`` with ``osd_upd`` synthesized again from that tree (1,407,718
+cells, 168,615 um2, 66,912 flops, +88.1 ps between registers, Yosys 69 min
+20 s at 1,704 MB, OpenSTA 5 min 16 s at 5,236 MB with a 14 GB limit), with
+the constraints of that tree (ports against ``clk``, section 2 before the
+virtual clock). The glue has the figures below.
 
 .. list-table:: Glue of osd_top at the default size
    :header-rows: 1
@@ -430,13 +427,44 @@ synthesized, with the figures below.
      - 0 min 8 s, 369 MB
      - ``make synth``, glue netlist
 
+The top as a whole has the timing below (``make synth``, ``osd_top``).
+
+.. list-table:: Timing of osd_top from the unit models at WC, 2,500 ps
+   :header-rows: 1
+
+   * - Path group
+     - Worst slack (ps)
+     - Note
+   * - between registers, across units
+     - -203,078.8
+     - one path, from the reset synchronizer into ``osd_regs``
+   * - between registers, across units, the reset net left out
+     - +333.3
+     - ``osd_ctx`` to ``osd_upd`` (slot decision into the engine)
+   * - registers to outputs
+     - -203,493.1
+     - 35 endpoints: ``prdata``, ``pslverr`` and ``pready``
+   * - inputs to registers, inputs to outputs
+     - +939.4
+     - ``paddr`` to ``prdata`` through the read multiplexer
+
+Every failing path starts at the output of the reset synchronizer. Before placement that net is one unbuffered flop output that
+drives the reset pins of about 869,000 flops, so its slew is meaningless,
+and layout builds a buffer tree for it. ``pready`` is the released reset
+itself and the read path of ``osd_regs`` depends on it, so the APB outputs
+hang on the global reset net. A copy of the synchronizer's last stage
+driving only ``osd_regs`` would take them off that net. Apart from the
+reset net the top meets 2,500 ps with +333.3 ps. Hold is met at +4.1 ps
+with ideal clocks.
+
 The cells of the units add up as follows, each counted once per instance:
 4 x 571,735 (``osd_tr``) + 4 x 1,132,622 (``osd_mimo``) + 4 x 1,207,101
-(``osd_cpr``) + 4 x 123,613 (``osd_demap``) + 1 x 1,425,751 (``osd_upd``) +
-1 x 782,058 (``osd_acq``) + 1 x 9,779 (``osd_ctx``) + 1 x 9,436
-(``osd_regs``) + 37 = 14,367,345 cells and 1,794,154 um2 of standard
-cells, plus the register-file macros. The four lanes are 84 % of the cells,
-and ``osd_cpr`` is the largest unit of a lane.
+(``osd_cpr``) + 4 x 123,613 (``osd_demap``) + 1 x 1,407,718 (``osd_upd``) +
+1 x 782,058 (``osd_acq``) + 1 x 9,779 (``osd_ctx``) + 1 x 9,724
+(``osd_regs``) and the glue = 14,349,580 cells and 1,792,131 um2 of
+standard cells, with 868,987 flops, 123,520 bits in 20 register-file
+macros and 95,936 bits in flop arrays. The four lanes are 84 % of the
+cells, and ``osd_cpr`` is the largest unit of a lane.
 
 7 Worst paths
 =============
@@ -482,7 +510,7 @@ register (the mapped netlist names its flops after their input logic).
      - ``post_ctx_q`` (post-slot context)
      - ``g_rot[k].u_rot.im_q`` (tap rotation)
      - context select of the master taps, 16 x 16 rotation product and its sum
-     - +83.3
+     - +88.1
    * - ``osd_ctx``
      - ``u_sched`` slot decision
      - ``g_fsm[0].u_fsm`` state
@@ -538,8 +566,9 @@ the merged modules inside each unit, from the same runs.
        ``osd_demap_acc`` 2,099 (x1)
    * - ``osd_upd``
      - 1
-     - 1,425,751
-     - ``osd_upd_lane`` 101,805 (x4), ``osd_upd_out`` 89,562 (x4), ``osd_upd_post`` 84,239 (x1)
+     - 1,407,718
+     - ``osd_upd_lane`` 97,425 (x4), ``osd_upd_out`` 89,562 (x4),
+       ``osd_upd_post`` 84,239 (x1), ``osd_upd_cap`` 62,363 (x1)
    * - ``osd_acq``
      - 1
      - 782,058
@@ -551,7 +580,7 @@ the merged modules inside each unit, from the same runs.
      - ``osd_ctx_fsm_0`` 2,185 (x1), ``osd_ctx_fsm_3`` 2,136 (x1), ``osd_ctx_fsm_2`` 2,126 (x1)
    * - ``osd_regs``
      - 1
-     - 9,436
+     - 9,724
      - none
 
 Only ``osd_ctx`` and ``osd_regs`` fit one layout run together at the default

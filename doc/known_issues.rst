@@ -113,20 +113,22 @@ numbering is a resolved entry.
      - They are independent of the RTL only through the unit document. The
        C++ models of every unit, ``osd_regs`` included, are independent.
    * - 15
-     - The default build is synthesized unit by unit but not timed as a
-       whole. Every unit has a netlist and no failing register-to-register
-       path at 2,500 ps (``osd_cpr`` tightest at +321.4 ps, ``osd_upd``
-       +83.3 ps from an earlier commit), but the top is not timed from the
-       units' timing models, so the paths through unit ports are timed
-       only against the block's port delays (implementation document,
-       sections 4 and 6). The RTL changes of this revision (input rotator,
-       slip repair, window RAM, row shift, three-product derotator) are
-       not synthesized at the default size.
-     - The timing model of ``osd_upd`` needs more than 6 GB in OpenSTA and
-       was not written, and the run of ``osd_upd`` on the latest tree did
-       not finish beside the other work. ``osd_cpr`` is mapped with the
-       one-pass ABC script after the speed script did not finish twice.
-       Two attempts have been made.
+     - The default build is synthesized unit by unit and timed as a whole
+       from the units' timing models, on the tree before this revision's
+       RTL changes (input rotator, slip repair, window RAM, row shift,
+       three-product derotator), which are not synthesized at the default
+       size. No unit has a failing register-to-register path at 2,500 ps
+       (``osd_upd`` tightest at +88.1 ps). At the top every path meets
+       with +333.3 ps except those from the reset synchronizer, whose
+       unbuffered output drives about 869,000 reset pins and reaches
+       PREADY, PSLVERR and PRDATA 203 ns late (``make synth``,
+       implementation document, section 6).
+     - Before placement the reset net has no buffer tree, so its delay is
+       not meaningful, but PREADY and the read path of ``osd_regs`` hang
+       on that net, which a copy of the synchronizer's last stage for
+       ``osd_regs`` would avoid. Not changed in this revision. ``osd_cpr``
+       is mapped with the one-pass ABC script after the speed script did
+       not finish twice. Two attempts have been made.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
