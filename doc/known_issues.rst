@@ -177,17 +177,19 @@ numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 37 minutes on eight cores in this landing's run, with
-       183 minutes of CPU time, and was not timed on two cores. Estimated
-       from the CPU time, a two-core run takes about 95 to 100 minutes,
-       within the limit of 120 minutes but above the aim of half an hour on
-       eight cores (README, section 4.2).
-     - Compilation is most of the time, and this landing added the
-       clock-tone detector to every lane build, two mutant rows and about
-       twenty top-level tests. The earlier cuts still hold: the slow-path
-       files are compiled unoptimized, builds and tests share one pool of
-       job tokens, the equivalence proofs run outside CI and one sweep
-       build runs in ``make test-sweep``.
+     - CI took 34 min 42 s on eight cores in this revision's first run on
+       a fresh clone with an empty home folder (cold compiler cache), with
+       152 minutes of CPU time, while synthesis and layout jobs shared the
+       machine. It was not timed on two cores. Estimated from the CPU
+       time, a two-core run takes about 80 to 90 minutes, within the limit
+       of 120 minutes, but CI does not meet its aim of half an hour on
+       eight cores.
+     - Compilation is most of the time. This revision added three
+       top-level tests, two of them on the default build, and two mutant
+       rows. The earlier cuts still hold: the slow-path files are compiled
+       unoptimized, builds and tests share one pool of job tokens, the
+       equivalence proofs run outside CI and one sweep build runs in
+       ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
        met on every case of its matrix. On the RTL all 12 lone
