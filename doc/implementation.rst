@@ -779,7 +779,11 @@ The other pieces have no layout result yet, as listed below.
        of placement and 45 min of global routing. The piece has 30,968
        cells after synthesis (3,936 square micrometres).
    * - ``osd_tr_interp``
-     - not run, for time
+     - ended in detailed routing, out of the run's 7 GB limit at 10 % of
+       the first routing iteration (5.5 GB resident), after clock tree
+       synthesis had inserted 8,206 hold buffers. The piece has 61,177
+       cells after synthesis (7,422 square micrometres), above the 40,000
+       cells of one run.
    * - ``osd_mimo_slice``
      - not run. It has 44,555 cells after synthesis at the layout size
        (section 4.4), above the 40,000 cells that one run takes, and

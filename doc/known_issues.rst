@@ -225,13 +225,14 @@ numbering is a resolved entry.
        goal on ``osd_regs`` and ``osd_ctx`` only. ``osd_demap`` (30,968
        cells) ended in detailed routing in both attempts, the second when
        the router ran out of the run's 7 GB limit at 20 % of its first
-       iteration. ``osd_tr_interp``, ``osd_mimo``, ``osd_tr``,
-       ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
-       (implementation document, section 9).
-     - Memory and run time. One ``osd_mimo_slice`` alone is 44,555 cells
-       at this size, above what routes within the limit, and the register
-       files of ``osd_upd`` and ``osd_acq`` have not been placed in a
-       layout.
+       iteration, and ``osd_tr_interp`` (61,177 cells) ran out of the same
+       limit at 10 %. ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq``
+       and ``osd_cpr`` have no layout result (implementation document,
+       section 9).
+     - Memory and run time. Hold repair adds 5,884 and 8,206 buffers to
+       these two pieces, one ``osd_mimo_slice`` alone is 44,555 cells at
+       this size, and the register files of ``osd_upd`` and ``osd_acq``
+       have not been placed in a layout.
    * - 34
      - Hold repair adds about a third more cells to each laid-out piece
        (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,884 in
