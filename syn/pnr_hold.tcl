@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Short flop-to-flop paths need buffers for the 50 ps hold uncertainty, and
-# paths from input ports for the whole clock insertion delay, because ports
-# are timed against the ideal clock. Together they take more than the
+# paths from input ports for the part of the clock insertion delay that the
+# virtual port clock does not carry. Together they took more than the
 # flow's default budget of 20% of the instances.
 if {[info procs repair_timing_helper_flow] eq ""} {
   rename repair_timing_helper repair_timing_helper_flow
