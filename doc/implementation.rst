@@ -841,8 +841,11 @@ then completes with known PRDATA. ``GL_MODE=generic`` runs either test on
        modules after 26 min and was stopped to free memory, so there is no
        mapped netlist.
    * - ``make gl-smoke GL_MODE=generic``
-     - not run to the end. Verilator was killed by the out-of-memory killer
-       at 5.1 GB after 5.5 min on a machine shared with other builds.
+     - not run to the end in two attempts. Verilator was killed by the
+       out-of-memory killer at 5.1 GB after 5.5 min on a machine shared
+       with other builds, and on the generic netlist of this revision
+       (written in 21 min at 3.9 GB) its front end had reached 12.6 GB
+       after 8 min and was stopped so that a layout run could finish.
    * - ``make gl-reset GL_MODE=generic``
      - not run to the end. The Icarus compile was killed by the
        out-of-memory killer at 9.5 GB after about 31 min.

@@ -244,16 +244,17 @@ numbering is a resolved entry.
        with them.
    * - 35
      - No top-level test and no reset check from X has run on a netlist of
-       the whole block. ``make gl-netlist`` wrote the generic netlist of
+       the whole block. ``make gl-netlist`` writes the generic netlist of
        ``osd_top`` at the layout size (95,335 flops, about 1.16 million
-       gates) but not the mapped one, and ``make gl-smoke`` and ``make
-       gl-reset`` were killed for lack of memory (Verilator at 5.1 GB,
-       Icarus at 9.5 GB). ``make pnr-gl-reset`` has passed on the routed
-       ``osd_regs`` only.
-     - Size of the flat design on a machine shared with other builds, and
-       the cell mapping time of the whole block in one job. The netlist
-       mode of ``tb_osd`` compiles against the RTL but has not been
-       compiled against a netlist.
+       gates) but did not finish the mapped one, ``make gl-smoke`` was
+       stopped twice in Verilator's front end (killed at 5.1 GB, then
+       stopped at 12.6 GB after 8 minutes), and ``make gl-reset`` was
+       killed in the Icarus compile at 9.5 GB. ``make pnr-gl-reset`` has
+       passed on the routed ``osd_regs`` only.
+     - Size of the flat design on a 24 GB machine shared with other runs,
+       and the cell mapping time of the whole block in one job. The
+       netlist mode of ``tb_osd`` compiles against the RTL but has not
+       been compiled against a netlist.
    * - 36
      - Against earlier revisions, four at once at P = 2 takes up to 26,364
        symbols (``acq_four``, was 25,524 two revisions ago), and the worst
