@@ -634,9 +634,9 @@ other contexts.
      - ``DEMAP_LAT`` = 8
 
 The LLR beat of lane beat ``b`` therefore needs ``L + D`` later beats (7,
-13 and 25 at ``P`` of 8, 4 and 2) to have entered ``osd_cpr``, and it leaves
-``TR_LAT + MIMO_LAT + CPR_LAT + 1 + DEMAP_LAT`` = 53 cycles after the input
-beat that completes them. The TLAST beat of a superframe and its status
+13 and 25 at ``P`` of 8, 4 and 2) to have entered ``osd_cpr``, and it
+leaves ``TR_LAT + ROT_LAT + MIMO_LAT + CPR_LAT + 1 + DEMAP_LAT`` = 55 cycles
+after the input beat that completes them. The TLAST beat of a superframe and its status
 record follow the same rule, so they wait for the first ``L + D`` beats of
 the next superframe. Beats held in the lane when the input stops leave only
 when beats arrive again, and a beat that then finds no open superframe is
