@@ -713,7 +713,8 @@ by ``make unit-osd_ram_1r1w``.
 -----------
 
 Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>``
-on three cores under a 7 GB limit on virtual memory, and read with
+on two or three cores under a limit on virtual memory (``PNR_MEMORY``, 14 GB
+by default, 7 GB in the earlier runs), and read with
 ``scripts/pnr_report.py``. Cells are the placed standard cells without
 fill and tap cells, area is their area in square micrometres, and a net
 counts as routed when it has wires. Slack is the worst over every
@@ -744,6 +745,16 @@ below.
      - +1,195.9
      - +6.6
      - 30.9 min, 4,339 MB
+   * - ``osd_demap``
+     - 42,032
+     - 5,170
+     - 42,883 of 42,883
+     - 0
+     - +38.2
+     - +64.6
+     - +1,071.5
+     - +5.6
+     - 173.5 min, 11,421 MB
    * - ``osd_regs``
      - 4,775
      - 579
@@ -755,9 +766,13 @@ below.
      - +6.6
      - 26.2 min, 2,429 MB
 
-Both pieces meet every goal. Hold buffers are a large share of their
-cells: 1,119 in ``osd_ctx`` (2,827 cells after synthesis) and 1,039 in
-``osd_regs`` (3,361 cells after synthesis).
+The three pieces meet every goal. ``osd_demap`` was laid out from the tree
+of ``11c53ce`` with the former port constraints, and its detailed routing
+needed a limit of 14 GB (``PNR_MEMORY=14000000000``, three cores), where it
+peaked at 11.4 GB and ended with no violation after five iterations. Hold
+buffers are a large share of the cells: 1,119 in ``osd_ctx`` (2,827 cells
+after synthesis), 1,039 in ``osd_regs`` (3,361 cells after synthesis) and
+5,884 in ``osd_demap`` (30,968 cells after synthesis).
 
 7.4 Pieces not laid out
 -----------------------
@@ -769,15 +784,6 @@ The other pieces have no layout result yet, as listed below.
 
    * - Piece
      - State
-   * - ``osd_demap``
-     - two attempts, both ended in detailed routing. The first was stopped
-       when the time ran out, after clock tree synthesis had inserted 5,373
-       hold buffers for 2,338 endpoints (worst -266.8 ps before repair).
-       The second, from the tree of ``11c53ce`` with 5,884 hold buffers,
-       ran out of the run's 7 GB limit at 20 % of the first routing
-       iteration (6.9 GB resident, no violations so far), after 1 h 7 min
-       of placement and 45 min of global routing. The piece has 30,968
-       cells after synthesis (3,936 square micrometres).
    * - ``osd_tr_interp``
      - ended in detailed routing, out of the run's 7 GB limit at 10 % of
        the first routing iteration (5.5 GB resident), after clock tree
@@ -815,7 +821,7 @@ reset. The results are listed below.
      - passed, ``irq`` unknown before reset
    * - ``osd_demap``
      - ``tvalid`` and ``tlast`` of both streams, six events
-     - not run, no routed netlist
+     - passed, every output unknown before reset
 
 ``make gl-netlist`` maps ``osd_top`` at the layout size in one Yosys job,
 keeping every module, with the steps of section 3 except that ABC uses the

@@ -222,17 +222,17 @@ numbering is a resolved entry.
        receivers, so the difference moves only their first superframe.
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
-       goal on ``osd_regs`` and ``osd_ctx`` only. ``osd_demap`` (30,968
-       cells) ended in detailed routing in both attempts, the second when
-       the router ran out of the run's 7 GB limit at 20 % of its first
-       iteration, and ``osd_tr_interp`` (61,177 cells) ran out of the same
-       limit at 10 %. ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq``
-       and ``osd_cpr`` have no layout result (implementation document,
-       section 9).
-     - Memory and run time. Hold repair adds 5,884 and 8,206 buffers to
-       these two pieces, one ``osd_mimo_slice`` alone is 44,555 cells at
-       this size, and the register files of ``osd_upd`` and ``osd_acq``
-       have not been placed in a layout.
+       goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` (42,032 cells
+       placed, every net routed, no DRC violation, hold +5.6 ps at BC).
+       ``osd_tr_interp`` (61,177 cells) ran out of the run's 7 GB limit at
+       10 % of its first routing iteration, and ``osd_mimo``, ``osd_tr``,
+       ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
+       (implementation document, section 9).
+     - Memory and run time. ``osd_demap`` routed only with a 14 GB limit
+       (11.4 GB peak) after two attempts under 7 GB, one
+       ``osd_mimo_slice`` alone is 44,555 cells at this size, and the
+       register files of ``osd_upd`` and ``osd_acq`` have not been placed
+       in a layout.
    * - 34
      - Hold repair adds about a third more cells to each laid-out piece
        (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,884 in
@@ -250,7 +250,7 @@ numbering is a resolved entry.
        stopped twice in Verilator's front end (killed at 5.1 GB, then
        stopped at 12.6 GB after 8 minutes), and ``make gl-reset`` was
        killed in the Icarus compile at 9.5 GB. ``make pnr-gl-reset`` has
-       passed on the routed ``osd_regs`` only.
+       passed on the routed ``osd_regs`` and ``osd_demap``.
      - Size of the flat design on a 24 GB machine shared with other runs,
        and the cell mapping time of the whole block in one job. The
        netlist mode of ``tb_osd`` compiles against the RTL but has not

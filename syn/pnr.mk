@@ -12,7 +12,7 @@
 PNR_BUILD    ?= $(abspath $(BUILD))/pnr
 PNR_PIECES   ?= osd_regs osd_ctx osd_demap osd_tr_interp osd_mimo_slice
 PNR_CORES    ?= 3
-PNR_MEMORY   ?= 7516192768
+PNR_MEMORY   ?= 14000000000
 PNR_CONFIG   := $(CURDIR)/syn/config.mk
 
 # -----------------------------------------------------------------------------
