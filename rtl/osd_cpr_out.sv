@@ -39,19 +39,19 @@ module osd_cpr_out
     input osd_sym_t [      1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][ 1:0] in_pick_s,
 
     // Output beat ahead of the delay line, with its repair
-    output cpr_beat_t                                            out_beat,
-    output logic                                                 out_swap,
-    output logic      [1:0][                           1:0]      out_turn,
-    output logic                                                 out_fresh,
-    output logic      [1:0][                           1:0]      out_step,
-    output logic      [1:0][                           1:0]      out_rep_q,
-    output logic      [1:0][                           1:0]      out_rng_on,
-    output logic      [1:0][                           1:0][4:0] out_rng_dist,
+    output cpr_beat_t                 out_beat,
+    output logic                      out_swap,
+    output logic      [1:0][1:0]      out_turn,
+    output logic                      out_fresh,
+    output logic      [1:0][1:0]      out_step,
+    output logic      [1:0][1:0]      out_rep_q,
+    output logic      [1:0][1:0]      out_rng_on,
+    output logic      [1:0][1:0][4:0] out_rng_dist,
 
     // References and tracker operands
-    output dd_ref_t                                              dd_ref,
-    output osd_sym_t  [1:0][                           1:0]      out_pick_u,
-    output osd_sym_t  [1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][1:0] out_pick_s
+    output dd_ref_t                                             dd_ref,
+    output osd_sym_t [1:0][                           1:0]      out_pick_u,
+    output osd_sym_t [1:0][osd_cpr_trig_pkg::TRK_TAPS-1:0][1:0] out_pick_s
 );
 
   // ---------------------------------------------------------------------------
@@ -82,15 +82,15 @@ module osd_cpr_out
   typedef logic [PERIOD_W-1:0] dist_t;
 
   typedef struct packed {
-    logic                             slip;
-    logic                             repaired;
-    logic                             swap;
-    logic                             fresh;
-    logic [1:0][1:0]                  turn;
-    logic [1:0][1:0]                  step;
-    logic [1:0][1:0]                  rep_q;
-    logic [1:0][1:0]                  rng_on;
-    logic [1:0][1:0][PERIOD_W-1:0]    rng_dist;
+    logic                          slip;
+    logic                          repaired;
+    logic                          swap;
+    logic                          fresh;
+    logic [1:0][1:0]               turn;
+    logic [1:0][1:0]               step;
+    logic [1:0][1:0]               rep_q;
+    logic [1:0][1:0]               rng_on;
+    logic [1:0][1:0][PERIOD_W-1:0] rng_dist;
   } repair_t;
 
   // ---------------------------------------------------------------------------
@@ -187,7 +187,8 @@ module osd_cpr_out
 
   always_comb begin
     r_pilot_idx = '0;
-    if (r_sym0 >= SYM0_W'(HDR_SYMBOLS)) r_pilot_idx = 8'((r_sym0 - SYM0_W'(HDR_SYMBOLS)) >> PERIOD_W);
+    if (r_sym0 >= SYM0_W'(HDR_SYMBOLS))
+      r_pilot_idx = 8'((r_sym0 - SYM0_W'(HDR_SYMBOLS)) >> PERIOD_W);
     for (int o = 0; o < 2; o++) begin
       if (r_sym0 < SYM0_W'(HDR_SYMBOLS)) begin
         r_known[o] = (o == 0) ? HDR_X[r_sym0[5:0]] : HDR_Y[r_sym0[5:0]];
@@ -203,16 +204,16 @@ module osd_cpr_out
   // Octants are taken against the held reference phase and, for the lanes
   // after a reference, against the reference's own phase, because the rule
   // that picks between the two runs in the same cycle.
-  logic     [       1:0]                        slip_ok;
-  ang_t     [       1:0]                        slip_phase;
-  oct_t     [       1:0]                        slip_oct;
-  ofs_t     [       1:0][NKIND-1:0]             slip_log;
-  oct_t     [   P-1:0][       1:0]              e_oct_held;
-  oct_t     [   P-1:0][       1:0]              e_oct_own;
-  logic     [   P-1:0][       1:0][NKIND-1:0]   e_cross_held;
-  logic     [   P-1:0][       1:0][NKIND-1:0]   e_cross_own;
-  ofs_t     [   P-1:0]                          e_ofs;
-  logic     [       1:0]                        e_neg;
+  logic [  1:0]                       slip_ok;
+  ang_t [  1:0]                       slip_phase;
+  oct_t [  1:0]                       slip_oct;
+  ofs_t [  1:0][NKIND-1:0]            slip_log;
+  oct_t [P-1:0][      1:0]            e_oct_held;
+  oct_t [P-1:0][      1:0]            e_oct_own;
+  logic [P-1:0][      1:0][NKIND-1:0] e_cross_held;
+  logic [P-1:0][      1:0][NKIND-1:0] e_cross_own;
+  ofs_t [P-1:0]                       e_ofs;
+  logic [  1:0]                       e_neg;
 
   function automatic logic [NKIND-1:0] crossing(input oct_t prev, input oct_t cur);
     logic [NKIND-1:0] c;
@@ -236,8 +237,8 @@ module osd_cpr_out
     for (int m = 0; m < 2; m++) begin
       e_neg[m] = e_oct_held[0][m][2];
       for (int j = 0; j < P; j++) begin
-        e_cross_held[j][m] = crossing((j == 0) ? slip_oct[m] : e_oct_held[j-1][m], e_oct_held[j][m])
-                           & {NKIND{slip_ok[m]}};
+        e_cross_held[j][m] = crossing((j == 0) ? slip_oct[m] : e_oct_held[j-1][m],
+                                      e_oct_held[j][m]) & {NKIND{slip_ok[m]}};
         e_cross_own[j][m] = crossing((j == 0) ? 3'sd0 : e_oct_own[j-1][m], e_oct_own[j][m]);
       end
     end
@@ -246,27 +247,27 @@ module osd_cpr_out
   // ---------------------------------------------------------------------------
   // Reference rule
   // ---------------------------------------------------------------------------
-  logic [1:0][1:0]             slip_acc;
-  logic [1:0][3:0]             slip_cnt;
-  logic [1:0][1:0]             slip_err;
-  logic [1:0]                  slip_pend;
-  logic [1:0][1:0]             slip_pdir;
-  logic [1:0][1:0]             s_err;
-  logic [1:0][1:0]             s_step;
-  logic [1:0]                  s_rep;
-  logic [1:0][1:0]             s_rep_q;
-  logic [1:0][1:0]             s_rng_on;
-  dist_t [1:0][1:0]            s_rng_dist;
-  logic [1:0]                  s_agree;
-  logic [1:0][3:0]             s_cnt;
-  logic [1:0][1:0]             s_last;
-  logic [1:0]                  s_pend;
-  logic [1:0][1:0]             s_pdir;
-  ofs_t [1:0][NKIND-1:0]       s_log;
-  oct_t [1:0]                  s_oct;
-  logic                        r_rule;
-  logic                        r_slip;
-  logic                        r_repaired;
+  logic  [1:0][      1:0] slip_acc;
+  logic  [1:0][      3:0] slip_cnt;
+  logic  [1:0][      1:0] slip_err;
+  logic  [1:0]            slip_pend;
+  logic  [1:0][      1:0] slip_pdir;
+  logic  [1:0][      1:0] s_err;
+  logic  [1:0][      1:0] s_step;
+  logic  [1:0]            s_rep;
+  logic  [1:0][      1:0] s_rep_q;
+  logic  [1:0][      1:0] s_rng_on;
+  dist_t [1:0][      1:0] s_rng_dist;
+  logic  [1:0]            s_agree;
+  logic  [1:0][      3:0] s_cnt;
+  logic  [1:0][      1:0] s_last;
+  logic  [1:0]            s_pend;
+  logic  [1:0][      1:0] s_pdir;
+  ofs_t  [1:0][NKIND-1:0] s_log;
+  oct_t  [1:0]            s_oct;
+  logic                   r_rule;
+  logic                   r_slip;
+  logic                   r_repaired;
 
   assign r_rule = r_valid && r_ref && !r_restart;
 
@@ -293,10 +294,10 @@ module osd_cpr_out
       end
 
       // crossings in the direction of the error
-      towards   = (s_err[m] == 2'd1 || (s_err[m] == 2'd2 && dir == 2'd1)) ? 2'd1 : 2'd3;
-      first     = (towards == 2'd1) ? period[KIND_DN1] : period[KIND_UP1];
-      second    = (towards == 2'd1) ? period[KIND_DN3] : period[KIND_UP3];
-      confirmed = (first != '0) && ((s_err[m] != 2'd2) || (second != '0));
+      towards       = (s_err[m] == 2'd1 || (s_err[m] == 2'd2 && dir == 2'd1)) ? 2'd1 : 2'd3;
+      first         = (towards == 2'd1) ? period[KIND_DN1] : period[KIND_UP1];
+      second        = (towards == 2'd1) ? period[KIND_DN3] : period[KIND_UP3];
+      confirmed     = (first != '0) && ((s_err[m] != 2'd2) || (second != '0));
 
       s_step[m]     = '0;
       s_rep[m]      = 1'b0;
@@ -586,7 +587,9 @@ module osd_cpr_out
 
   a_slip_off_unframed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (r_valid && !r_framed && !ctl.clear && !ctl.cma_entry) |=> $stable(slip_acc));
+    (r_valid && !r_framed && !ctl.clear && !ctl.cma_entry) |=> $stable(
+      slip_acc
+  ));
 `endif
 
 endmodule

@@ -17,13 +17,13 @@ module osd_cpr_repair
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Output beat of the reference rule
-    input cpr_beat_t                in_beat,
-    input logic                     in_swap,
-    input logic      [1:0][1:0]     in_turn,
-    input logic                     in_fresh,
-    input logic      [1:0][1:0]     in_step,
-    input logic      [1:0][1:0]     in_rep_q,
-    input logic      [1:0][1:0]     in_rng_on,
+    input cpr_beat_t                 in_beat,
+    input logic                      in_swap,
+    input logic      [1:0][1:0]      in_turn,
+    input logic                      in_fresh,
+    input logic      [1:0][1:0]      in_step,
+    input logic      [1:0][1:0]      in_rep_q,
+    input logic      [1:0][1:0]      in_rng_on,
     input logic      [1:0][1:0][4:0] in_rng_dist,
 
     // Repaired beat
@@ -77,12 +77,12 @@ module osd_cpr_repair
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  logic   [DEPTH-1:0] line_valid;
-  entry_t [DEPTH-1:0] line;
-  entry_t             in_entry;
-  logic               shift;
-  logic               out_valid;
-  cpr_beat_t          out_beat;
+  logic      [DEPTH-1:0] line_valid;
+  entry_t    [DEPTH-1:0] line;
+  entry_t                in_entry;
+  logic                  shift;
+  logic                  out_valid;
+  cpr_beat_t             out_beat;
 
   assign in_entry = '{swap: in_swap, beat: in_beat};
   assign shift    = in_beat.valid && !ctl.clear;
@@ -122,9 +122,9 @@ module osd_cpr_repair
   logic [DEPTH-1:0][P-1:0][1:0][1:0] chk_turn;
   logic [DEPTH-1:0][P-1:0][1:0][1:0] chk_mark;
   logic [DEPTH-1:0]                  chk_fresh;
-  logic [1:0][1:0]                   chk_pend;
-  logic [P-1:0][1:0][1:0]            chk_out_turn;
-  logic [P-1:0][1:0][1:0]            chk_out_mark;
+  logic [      1:0][  1:0]           chk_pend;
+  logic [    P-1:0][  1:0][1:0]      chk_out_turn;
+  logic [    P-1:0][  1:0][1:0]      chk_out_mark;
   logic                              chk_out_fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +139,7 @@ module osd_cpr_repair
 
   always_ff @(posedge clk) begin
     if (shift) begin
-      chk_out_turn <= chk_turn[DEPTH-1];
+      chk_out_turn  <= chk_turn[DEPTH-1];
       chk_out_mark  <= chk_mark[DEPTH-1];
       chk_out_fresh <= chk_fresh[DEPTH-1];
       chk_fresh     <= {chk_fresh[DEPTH-2:0], in_fresh};
@@ -161,7 +161,8 @@ module osd_cpr_repair
             if (framed) begin
               turn = turn + repair_q(i, j, m);
               for (int k = 0; k < 2; k++) begin
-                if (in_rng_on[m][k] && (i * int'(P) - j == int'(in_rng_dist[m][k]))) mark = mark + in_rep_q[m];
+                if (in_rng_on[m][k] && (i * int'(P) - j == int'(in_rng_dist[m][k])))
+                  mark = mark + in_rep_q[m];
               end
             end
             chk_turn[i][j][m] <= turn;
@@ -178,8 +179,7 @@ module osd_cpr_repair
   end
 
   a_line_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpr_beat.valid |-> line_valid[DEPTH-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) cpr_beat.valid |-> line_valid[DEPTH-1]);
 
   a_line_clear :
   assert property (@(posedge clk) disable iff (!rst_n) ctl.clear |=> !cpr_beat.valid);

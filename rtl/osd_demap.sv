@@ -632,25 +632,25 @@ module osd_demap
       end
 
       if (report) begin
-        sts.tvalid             <= 1'b1;
-        sts.tlast              <= 1'b1;
-        sts.tdata.sf_count     <= sf_count_q + 1'b1;
-        sts.tdata.state        <= ctl.state;
-        sts.tdata.framed       <= framed8_q;
-        sts.tdata.cut          <= cut8_q;
-        sts.tdata.hdr_miss     <= hdr_miss;
-        sts.tdata.mod16        <= mod168_q;
-        sts.tdata.hdr_matches  <= hdr8_q;
-        sts.tdata.snr          <= snr;
-        sts.tdata.slip_count   <= slip_count;
-        sts.tdata.slips        <= slips8_q;
-        sts.tdata.err_flags[0] <= flag_buf_q || buf_error;
-        sts.tdata.err_flags[1] <= flag_wd_q || wd_expired;
-        sts.tdata.err_flags[2] <= sat8_q;
+        sts.tvalid               <= 1'b1;
+        sts.tlast                <= 1'b1;
+        sts.tdata.sf_count       <= sf_count_q + 1'b1;
+        sts.tdata.state          <= ctl.state;
+        sts.tdata.framed         <= framed8_q;
+        sts.tdata.cut            <= cut8_q;
+        sts.tdata.hdr_miss       <= hdr_miss;
+        sts.tdata.mod16          <= mod168_q;
+        sts.tdata.hdr_matches    <= hdr8_q;
+        sts.tdata.snr            <= snr;
+        sts.tdata.slip_count     <= slip_count;
+        sts.tdata.slips          <= slips8_q;
+        sts.tdata.err_flags[0]   <= flag_buf_q || buf_error;
+        sts.tdata.err_flags[1]   <= flag_wd_q || wd_expired;
+        sts.tdata.err_flags[2]   <= sat8_q;
         sts.tdata.err_flags[7:3] <= repairs8_q;
-        sts.tdata.lock_count   <= cnt.lock_count;
-        sts.tdata.lol_count    <= cnt.lol_count;
-        sts.tdata.gain         <= gain_next;
+        sts.tdata.lock_count     <= cnt.lock_count;
+        sts.tdata.lol_count      <= cnt.lol_count;
+        sts.tdata.gain           <= gain_next;
       end
     end
   end

@@ -109,20 +109,20 @@ module osd_upd
   // ---------------------------------------------------------------------------
   // Context state
   // ---------------------------------------------------------------------------
-  taps_t    [    MAX_NSC-1:0]                  mtap;
-  logic     [    MAX_NSC-1:0][NCO_EPOCH_W-1:0] epoch_q;
-  logic     [    MAX_NSC-1:0][      NCO_W-1:0] word_q;
-  logic     [    MAX_NSC-1:0][   ENERGY_W-1:0] energy_q;
-  logic     [    MAX_NSC-1:0][            7:0] landed_q;
-  pend_t    [    MAX_NSC-1:0]                  pend_q;
-  logic     [    MAX_NSC-1:0][      NCO_W-1:0] pend_word_q;
+  taps_t [MAX_NSC-1:0]                  mtap;
+  logic  [MAX_NSC-1:0][NCO_EPOCH_W-1:0] epoch_q;
+  logic  [MAX_NSC-1:0][      NCO_W-1:0] word_q;
+  logic  [MAX_NSC-1:0][   ENERGY_W-1:0] energy_q;
+  logic  [MAX_NSC-1:0][            7:0] landed_q;
+  pend_t [MAX_NSC-1:0]                  pend_q;
+  logic  [MAX_NSC-1:0][      NCO_W-1:0] pend_word_q;
 
   // ---------------------------------------------------------------------------
   // Assertion enable of the datapath
   // ---------------------------------------------------------------------------
   // The datapath stages have no reset, so their assertions wait until every
   // stage holds values computed after time zero
-  logic settled;
+  logic                                 settled;
 
 `ifndef SYNTHESIS
   logic [3:0] settle_q;
@@ -143,17 +143,17 @@ module osd_upd
   // ---------------------------------------------------------------------------
   // Capture and pairing
   // ---------------------------------------------------------------------------
-  logic     [     BANK_W-1:0]                  serve_bank;
-  logic     [     BANK_W-1:0]                  slot_bank;
-  logic     [      IDX_W-1:0]                  issue_idx;
-  logic                                        issue_paired;
-  logic     [NCO_EPOCH_W-1:0]                  issue_epoch;
-  logic                                        read_active;
-  logic     [      CTX_W-1:0]                  read_ctx;
-  logic     [   CNT_W_SL-1:0]                  read_count;
-  logic                                        issue_valid;
-  win_arr_t                                    read_win;
-  ref_arr_t                                    issue_ref;
+  logic     [     BANK_W-1:0] serve_bank;
+  logic     [     BANK_W-1:0] slot_bank;
+  logic     [      IDX_W-1:0] issue_idx;
+  logic                       issue_paired;
+  logic     [NCO_EPOCH_W-1:0] issue_epoch;
+  logic                       read_active;
+  logic     [      CTX_W-1:0] read_ctx;
+  logic     [   CNT_W_SL-1:0] read_count;
+  logic                       issue_valid;
+  win_arr_t                   read_win;
+  ref_arr_t                   issue_ref;
 
   osd_upd_cap #(
       .CFG     (CFG),

@@ -81,10 +81,10 @@ module osd_upd_out
         .TERM_W(TERM_W),
         .SUM_W (SUM_W)
     ) u_sum (
-        .clk  (clk),
+        .clk(clk),
         .settled(settled),
         .terms(term_q[part]),
-        .sum  (out_sum[part])
+        .sum(out_sum[part])
     );
   end
 
@@ -98,7 +98,7 @@ module osd_upd_out
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam int unsigned LAT = 3 + NS;
-  cg_t        plain_y;
+  cg_t plain_y;
 
   // Output from the four-product complex form
   always_comb begin
@@ -127,8 +127,7 @@ module osd_upd_out
 
   // The three-product form gives exactly the plain output
   a_out_plain :
-  assert property (@(posedge clk) disable iff (!settled)
-    (y == $past(plain_y, LAT)));
+  assert property (@(posedge clk) disable iff (!settled) (y == $past(plain_y, LAT)));
 `endif
 
 endmodule

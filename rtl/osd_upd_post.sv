@@ -157,10 +157,10 @@ module osd_upd_post
         .TERM_W(TAP_W),
         .SUM_W (DCS_W)
     ) u_dc_re (
-        .clk  (clk),
+        .clk(clk),
         .settled(settled),
         .terms(dc_re_terms),
-        .sum  (dc_re_sum)
+        .sum(dc_re_sum)
     );
 
     osd_upd_sum #(
@@ -168,10 +168,10 @@ module osd_upd_post
         .TERM_W(TAP_W),
         .SUM_W (DCS_W)
     ) u_dc_im (
-        .clk  (clk),
+        .clk(clk),
         .settled(settled),
         .terms(dc_im_terms),
-        .sum  (dc_im_sum)
+        .sum(dc_im_sum)
     );
 
     assign dc_sum[f].re = DC_W'(dc_re_sum);
@@ -199,10 +199,10 @@ module osd_upd_post
         .TERM_W(SQ_W),
         .SUM_W (ACC_W)
     ) u_acc (
-        .clk  (clk),
+        .clk(clk),
         .settled(settled),
         .terms(sq_q[k]),
-        .sum  (acc[k])
+        .sum(acc[k])
     );
   end
 
@@ -225,10 +225,10 @@ module osd_upd_post
       .TERM_W(MOM_W),
       .SUM_W (MSUM_W)
   ) u_moment (
-      .clk  (clk),
+      .clk(clk),
       .settled(settled),
       .terms(mom_q),
-      .sum  (moment)
+      .sum(moment)
   );
 
   osd_upd_sum #(
@@ -236,10 +236,10 @@ module osd_upd_post
       .TERM_W(ACC_W),
       .SUM_W (ASUM_W)
   ) u_total (
-      .clk  (clk),
+      .clk(clk),
       .settled(settled),
       .terms(acc_q),
-      .sum  (total)
+      .sum(total)
   );
 
   // ---------------------------------------------------------------------------

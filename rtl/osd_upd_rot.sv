@@ -114,8 +114,7 @@ module osd_upd_rot
   end
 
   a_rot_plain :
-  assert property (@(posedge clk) disable iff (!settled)
-    (rotated == $past(plain)));
+  assert property (@(posedge clk) disable iff (!settled) (rotated == $past(plain)));
 `endif
 
 endmodule
