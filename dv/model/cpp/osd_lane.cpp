@@ -89,7 +89,7 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   m.state = static_cast<uint32_t>(in.ctl.state);
   m.clear = in.ctl.clear;
   m.cma_entry = in.ctl.cma_entry;
-  m.ref_valid = cpr_out_.valid;
+  m.ref_valid = cpr_out_.ref_valid;
   m.ref_tag = cpr_out_.ref.tag;
   for (int i = 0; i < 2; i++)
     for (int o = 0; o < 2; o++) m.ref[i][o] = cpr_out_.ref.ref[i][o];
