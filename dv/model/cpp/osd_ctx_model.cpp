@@ -64,6 +64,7 @@ void Ctx::enter_cma(Fsm& f) {
   f.state = LOCK_CMA;
   f.w = 0;
   f.u = 0;
+  f.spread_checked = false;
   f.check_out = false;
   f.cma_entry = true;
   f.cmd.init = true;
@@ -87,6 +88,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
   n = f;
   n.clear = false;
   n.cma_entry = false;
+  n.parity_flip = false;
   n.snr_win_start = false;
   n.sing_check = false;
   n.cmd = CmdOut{};
@@ -138,10 +140,23 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
         }
       } else if (in.slot_done[c]) {
         bool below = in.err_energy[c] < cfg.cma_thresh;
-        n.u = below ? std::min(f.u + in.updates[c], COUNT13_MAX) : 0;
-        if (below && n.u >= cfg.cma_updates) {
-          n.sing_check = true;
-          n.check_out = true;
+        uint32_t v = std::min(f.u + in.updates[c], COUNT13_MAX);
+        bool half = !f.spread_checked && v >= (cfg.cma_updates >> 1);
+        if (!below) {
+          n.u = 0;
+        } else if (half && in.spread[c] != 0) {
+          // parity restart, not an entry to CMA
+          n.spread_checked = true;
+          n.u = 0;
+          n.cmd.init = true;
+          n.parity_flip = true;
+        } else {
+          if (half) n.spread_checked = true;
+          n.u = v;
+          if (v >= cfg.cma_updates) {
+            n.sing_check = true;
+            n.check_out = true;
+          }
         }
       }
       break;
@@ -256,6 +271,7 @@ CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg,
     out.ctl[c].clear_pending = clear_pending(f, cfg[c], reset_req[c]);
     out.ctl[c].clear = f.clear;
     out.ctl[c].cma_entry = f.cma_entry;
+    out.ctl[c].parity_flip = f.parity_flip;
     out.ctl[c].snr_win_start = f.snr_win_start;
     out.cmd[c] = f.cmd;
     out.foe_req[c] = f.state == LOCK_FOE && !f.foe_done;

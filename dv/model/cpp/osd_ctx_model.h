@@ -76,6 +76,7 @@ struct CtxIn {
   std::array<bool, MAX_NSC> slot_done{};
   std::array<uint32_t, MAX_NSC> err_energy{};
   std::array<uint32_t, MAX_NSC> updates{};
+  std::array<uint32_t, MAX_NSC> spread{};  // bit 0 X row, bit 1 Y row
   std::array<bool, MAX_NSC> freq_done{};
   FoeRsp foe_rsp;
   std::array<bool, MAX_NSC> sync_valid{};
@@ -91,6 +92,7 @@ struct CtlOut {
   bool clear_pending = false;  // from the registers and the inputs, set by begin
   bool clear = false;
   bool cma_entry = false;
+  bool parity_flip = false;
   bool snr_win_start = false;
 };
 
@@ -156,6 +158,7 @@ class Ctx {
     // registered pulses, shown in the cycle after they are set
     bool clear = false;
     bool cma_entry = false;
+    bool parity_flip = false;
     bool snr_win_start = false;
     bool sing_check = false;
     CmdOut cmd;
@@ -164,6 +167,7 @@ class Ctx {
     uint32_t k = 0;
     uint64_t b = 0;
     uint32_t u = 0;
+    bool spread_checked = false;
     bool check_out = false;
     bool foe_done = false;  // response taken in FOE
     bool edge = false;

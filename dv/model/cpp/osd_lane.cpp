@@ -70,6 +70,7 @@ void Lane::advance(const InBeat& beat, const LaneCtl& in) {
   t.state = static_cast<uint32_t>(in.ctl.state);
   t.clear = in.ctl.clear;
   t.cma_entry = in.ctl.cma_entry;
+  t.parity_flip = in.ctl.parity_flip;
   t.nco_wr = u.nco_wr;
   t.nco_word = u.nco_word;
   t.cent_valid = u.cent_valid;

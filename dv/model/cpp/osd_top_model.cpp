@@ -125,6 +125,7 @@ void Top::step(const TopIn& in) {
     ci.slot_done[c] = uo.ctx[c].slot_done;
     ci.err_energy[c] = uo.ctx[c].err_energy;
     ci.updates[c] = uo.ctx[c].updates;
+    ci.spread[c] = uo.ctx[c].spread;
     ci.freq_done[c] = uo.ctx[c].freq_done;
     ci.sync_valid[c] = ao.sync[c].valid;
     ci.hdr_sf_miss[c] = ao.hdr_sf_miss[c];

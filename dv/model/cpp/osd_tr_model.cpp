@@ -293,6 +293,7 @@ void Tr::advance(const TrIn& in) {
     } else if (update || cent) {
       integ_ = clamp(integ_ + (update ? inc : 0) + (cent ? cinc_ : 0), INT_MAX_TR);
     }
+    if (in.parity_flip && !in.cma_entry) parity_ = !parity_;
     if (in.state == LOCK_TRACK) trk_ = integ_now;
 
     // threshold and angle, then gain shifts, of the windows in flight

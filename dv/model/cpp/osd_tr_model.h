@@ -34,6 +34,7 @@ struct TrIn {
   uint32_t state = 0;
   bool clear = false;
   bool cma_entry = false;
+  bool parity_flip = false;
   bool nco_wr = false;
   uint32_t nco_word = 0;
   bool cent_valid = false;

@@ -140,6 +140,25 @@ void Upd::finish_report(Post& post, Report& r) {
   r.centroid = as == 0 ? 0 : static_cast<int32_t>(m < 0 ? -q : q);
   r.energy = post.energy;
   r.updates = post.updates & 0xff;
+
+  r.spread = spread_of(post.rounded, n_);
+}
+
+// Spread flag per row: 4 MX < 3 ES on the squares of the centroid
+uint32_t Upd::spread_of(const TapSet& taps, int ntaps) {
+  uint32_t spread = 0;
+  for (int row = 0; row < 2; row++) {
+    int64_t most = 0;
+    int64_t total = 0;
+    for (int k = 0; k < ntaps; k++) {
+      int64_t e = 0;
+      for (int f = 2 * row; f < 2 * row + 2; f++) e += taps[f][k].re * taps[f][k].re + taps[f][k].im * taps[f][k].im;
+      most = std::max(most, e);
+      total += e;
+    }
+    if (4 * most < 3 * total) spread |= 1u << row;
+  }
+  return spread;
 }
 
 void Upd::clear_ctx(int c) {
@@ -188,6 +207,7 @@ UpdOut Upd::step(const UpdIn& in) {
     o.taps = x.bank;
     o.err_energy = x.report.energy;
     o.updates = x.report.updates;
+    o.spread = x.report.spread;
     o.dc = x.report.dc;
     o.centroid = x.report.centroid;
   }

@@ -51,6 +51,7 @@ struct UpdCtxOut {
   bool slot_done = false;
   uint32_t err_energy = 0;
   uint32_t updates = 0;
+  uint32_t spread = 0;  // bit 0 X row, bit 1 Y row
   bool cmd_done = false;
   bool freq_done = false;
 };
@@ -64,6 +65,7 @@ class Upd {
   Upd(int nsc, int p, int ntaps, int slot_cycles, int lead);
   void reset();
   UpdOut step(const UpdIn& in);
+  static uint32_t spread_of(const TapSet& taps, int ntaps);
   // counts for the probe summary
   uint64_t issued = 0;
   uint64_t landed = 0;
@@ -115,6 +117,7 @@ class Upd {
     uint32_t energy = 0;
     uint32_t updates = 0;
     int32_t centroid = 0;
+    uint32_t spread = 0;
   };
   struct PendingCmd {
     bool init = false;

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <vector>
 
+#include "osd_ctx_model.h"
 #include "osd_demap_model.h"
 #include "osd_mimo_model.h"
 #include "osd_upd_model.h"
@@ -71,6 +72,50 @@ ShiftResult run_shifts(int ntaps, bool parity, const std::vector<uint32_t>& shif
   r.y = single_tap(out.ctx[0].taps[3], ntaps);
   return r;
 }
+
+// Context 0 enabled in cycle 0 with CMA_UPDATES 8 (H = 4) and every
+// report below threshold. Reports of 3 updates come every 20 cycles from
+// cycle 10, with the spread flags given per report. Returns the cycles that
+// show parity_flip, init and sing_check, each as the report number that
+// caused it (report i in cycle 10 + 20 i shows its pulses in cycle 11 + 20 i).
+struct RestartResult {
+  std::vector<int> flips;
+  std::vector<int> inits;
+  std::vector<int> checks;
+};
+
+RestartResult run_restart(const std::vector<uint32_t>& spread) {
+  Ctx ctx(2, 16, 4);
+  GlbCfg glb;
+  glb.acq_window = 1000;
+  std::array<CtxCfg, MAX_NSC> cfg{};
+  cfg[0].enable = true;
+  cfg[0].cma_thresh = 1000;
+  cfg[0].cma_updates = 8;
+  std::array<bool, MAX_NSC> reset_req{};
+  RestartResult r;
+  for (int t = 0; t < 20 * static_cast<int>(spread.size()) + 20; t++) {
+    CtxOut out = ctx.begin(glb, cfg, reset_req);
+    int report = (t - 11) / 20;
+    if (t > 11 && (t - 11) % 20 == 0) {
+      if (out.ctl[0].parity_flip) r.flips.push_back(report);
+      if (out.cmd[0].init) r.inits.push_back(report);
+      if (out.sing_check[0]) r.checks.push_back(report);
+    }
+    CtxIn in;
+    in.glb = glb;
+    in.cfg = cfg;
+    if (t >= 10 && (t - 10) % 20 == 0 && (t - 10) / 20 < static_cast<int>(spread.size())) {
+      in.slot_done[0] = true;
+      in.updates[0] = 3;
+      in.spread[0] = spread[(t - 10) / 20];
+    }
+    ctx.advance(in);
+  }
+  return r;
+}
+
+bool same(const std::vector<int>& a, const std::vector<int>& b) { return a == b; }
 
 }  // namespace
 
@@ -291,6 +336,44 @@ int main() {
       EXPECT_EQ(r.x, sc.x);
       EXPECT_EQ(r.y, sc.y);
     }
+  }
+
+  // -------------------------------------------------------------------------
+  // Spread flag, section 8.5 of the osd_upd document: 4 MX < 3 ES per row
+  // -------------------------------------------------------------------------
+  {
+    TapSet taps{};
+    EXPECT_EQ(Upd::spread_of(taps, 7), 0u);  // zero rows are never spread
+    taps[0][2] = Cplx(256, 0);
+    taps[3][3] = Cplx(0, -256);
+    EXPECT_EQ(Upd::spread_of(taps, 7), 0u);
+    taps[0][3] = Cplx(256, 0);  // X: MX 65536, ES 131072
+    EXPECT_EQ(Upd::spread_of(taps, 7), 1u);
+    // Y: MX 768 on tap 1, ES 1024, exactly three quarters, not spread
+    taps[2] = TapRow{};
+    taps[3] = TapRow{};
+    taps[2][1] = Cplx(16, 0);
+    taps[3][1] = Cplx(16, 16);
+    taps[2][5] = Cplx(16, 0);
+    EXPECT_EQ(Upd::spread_of(taps, 7), 1u);
+    taps[2][5] = Cplx(16, 1);  // ES 1025
+    EXPECT_EQ(Upd::spread_of(taps, 7), 3u);
+  }
+
+  // -------------------------------------------------------------------------
+  // Parity restart, section 4.4 of the osd_ctx document: u 3, 6, 9, ...
+  // -------------------------------------------------------------------------
+  {
+    // spread at the report that reaches H: restart, then the count starts
+    // again and the later spread flag is not checked
+    RestartResult a = run_restart({0, 1, 1, 1, 1});
+    expect(same(a.flips, {1}), "restart at report 1", a.flips.empty() ? -1 : a.flips[0], 1);
+    expect(same(a.inits, {1}), "init with the restart", a.inits.empty() ? -1 : a.inits[0], 1);
+    expect(same(a.checks, {4}), "singularity check at u = 9", a.checks.empty() ? -1 : a.checks[0], 4);
+    // no spread at H: the check is spent, a later spread flag does nothing
+    RestartResult b = run_restart({1, 0, 1, 1});
+    EXPECT_EQ(b.flips.size(), 0u);
+    expect(same(b.checks, {2}), "singularity check at u = 9", b.checks.empty() ? -1 : b.checks[0], 2);
   }
 
   if (failures != 0) {
