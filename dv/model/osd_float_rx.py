@@ -1097,6 +1097,7 @@ class Receiver:
                 _, c = self.post_slot.popleft()
                 self.lanes[c].bank = self.engine.master[c].copy()
                 self.lanes[c].centroid_report(self.engine.master[c])
+                self.ctxs[c]["report"] = True
 
             self.engine.land(cyc)
 
@@ -1296,11 +1297,14 @@ class Receiver:
         state = self.state[c]
         # At a DGD of T/2 the clock tone does not tell the two sample
         # parities apart, and a spike on the wrong one settles with each row
-        # spread over taps. Halfway to the settle count CMA starts again,
-        # once, on the other parity.
-        if state == CMA and not ctx["spread_checked"] and ctx["settle"] >= self.cfg.cma_updates // 2:
+        # spread over taps. The first slot report that finds the settle count
+        # halfway checks the reported taps, and a spread row starts CMA
+        # again, once per entry, on the other parity.
+        report = ctx.pop("report", False)
+        half = self.cfg.cma_updates >> 1
+        if state == CMA and report and not ctx["spread_checked"] and ctx["settle"] >= half:
             ctx["spread_checked"] = True
-            if spread(self.engine.master[c], self.cfg.spread_share):
+            if spread(self.lanes[c].bank, self.cfg.spread_share):
                 ctx["parity_flips"] += 1
                 ctx["settle"] = 0
                 self.lanes[c].parity ^= 1
