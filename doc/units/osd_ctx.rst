@@ -53,7 +53,7 @@ The ports are listed below. Context-indexed ports have one entry per context.
    * - ``rpt[c]``
      - in
      - engine report (``slot_done``, ``err_energy``, ``updates``,
-       ``freq_done``)
+       ``spread``, ``freq_done``)
    * - ``foe_rsp``
      - in
      - end of a frequency-estimator service, tagged with its context
@@ -72,7 +72,7 @@ The ports are listed below. Context-indexed ports have one entry per context.
    * - ``ctl[c]``
      - out
      - state, engine mode, the level ``clear_pending`` and the pulses
-       ``clear``, ``cma_entry``, ``snr_win_start``
+       ``clear``, ``cma_entry``, ``parity_flip``, ``snr_win_start``
    * - ``sched``
      - out
      - slot start, decided owner and rechecked owner
@@ -212,7 +212,8 @@ zero in every other cycle.
 
 ``ctl[c].cma_entry`` and ``cmd[c].init`` are high in the first cycle in which
 the state shows CMA after any entry to CMA. The counter ``attempts``
-increments in that cycle.
+increments in that cycle. ``cmd[c].init`` is also high, together with
+``ctl[c].parity_flip``, in the cycle after a parity restart (section 4.4).
 
 4.2 Clear, soft reset and disable
 ---------------------------------
@@ -241,9 +242,9 @@ and the request enters it in the same cycle as it enters the state machine,
 so a request made in a cycle with ``llr_open`` low is also covered.
 
 In the cycle ``ctl[c].clear`` is high the state shows OFF, ``foe_req[c]``,
-``sing_check[c]`` and every ``cmd[c]`` field are low, and every internal
-register of the state machine (counts, flags, the backoff exponent ``k``
-and the counters ``cnt[c]``) is zero. ``foe_word[c]`` keeps its value. In the
+``sing_check[c]``, ``ctl[c].parity_flip`` and every ``cmd[c]`` field are low, and every internal
+register of the state machine (counts, flags including the spread-check
+flag, the backoff exponent ``k`` and the counters ``cnt[c]``) is zero. ``foe_word[c]`` keeps its value. In the
 next cycle the state is CMA (an entry to CMA) when the enable is high, and
 stays OFF otherwise.
 
@@ -270,17 +271,55 @@ otherwise. Reaching TRACK and any clear set ``k`` to 0.
 4.4 CMA
 -------
 
-The settle count ``u`` (13 bits, saturating) is zero on entry. At every
-``rpt[c].slot_done`` while no singularity check is outstanding, the report is
-below threshold when ``err_energy < cma_thresh`` (``cma_thresh``
-zero-extended to 24 bits). Below threshold ``u`` becomes ``u + updates``,
-otherwise 0. When the report is below threshold and the new ``u`` is at least
-``cma_updates``, ``sing_check[c]`` is high in the next cycle and a check is
-outstanding. Reports are ignored while a check is outstanding.
+The settle count ``u`` (13 bits, saturating) and the spread-check flag
+``sc`` are zero on every entry to CMA. A report is taken at every
+``rpt[c].slot_done`` in a cycle in which the state shows CMA, no
+singularity check is outstanding and the expiry of section 4.3 does not
+occur. It is below threshold when ``err_energy < cma_thresh``
+(``cma_thresh`` zero-extended to 24 bits). With ``v = min(u + updates,
+8191)``, a report above threshold sets ``u`` to 0, and a report below
+threshold acts as listed below, the first matching row only. ``H`` is
+``cma_updates >> 1``.
+
+.. list-table:: Report below threshold in CMA
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - ``sc = 0``, ``v >= H`` and ``spread != 0``
+     - parity restart: ``sc`` set, ``u = 0``, ``cmd[c].init`` and
+       ``ctl[c].parity_flip`` high in the next cycle
+   * - ``sc = 0`` and ``v >= H``, ``spread = 0``
+     - ``sc`` set, ``u = v``, and when ``v >= cma_updates``
+       ``sing_check[c]`` high in the next cycle and a check outstanding
+   * - ``v >= cma_updates``
+     - ``u = v``, ``sing_check[c]`` high in the next cycle and a check
+       outstanding
+   * - otherwise
+     - ``u = v``
+
+Reports are ignored while a check is outstanding. The spread check is
+therefore made at most once per entry to CMA, at the first report below
+threshold that brings ``u`` to ``H`` or more, and it always comes before
+the first singularity check of that entry. A parity restart wins over a
+singularity check due at the same report. ``spread`` has one bit per row
+(``osd_upd`` unit document, section 8.5), and either bit set counts.
+
+A parity restart is not an entry to CMA. ``ctl[c].cma_entry``, the round
+count ``w``, ``attempts`` and every other register keep their values, and
+the state stays CMA. ``osd_tr`` turns its sample parity at the
+``parity_flip`` pulse, so the ``init`` command places the spike on the other
+parity when it executes at the context's next slot. Reports of slots served
+before that slot still arrive and count towards ``u``. A clear or an
+expiry in the cycle of the report takes precedence, and neither pulse is
+issued. Because ``parity_flip`` follows a report taken in CMA, it is never
+high together with ``ctl[c].cma_entry`` or ``ctl[c].clear``.
 
 At ``sing_done[c]`` with a check outstanding, the check ends. With
 ``sing_flag[c]`` set, ``cmd[c].orth`` is high in the next cycle, ``u`` is
-zero and the state stays CMA. Otherwise the state enters FOE.
+zero and the state stays CMA. Otherwise the state enters FOE. ``sc`` is
+kept, so a settle after the orthogonalization makes no second spread
+check.
 
 4.5 FOE
 -------
@@ -398,3 +437,7 @@ are left out of formal builds. Every simulation runs them with
      - ``ctl[c].clear`` is high in the cycle after every cycle in which
        ``ctl[c].clear_pending`` is high and ``evt[c].llr_open`` is low, and
        only then
+   * - parity restart
+     - ``ctl[c].parity_flip`` is high only with the state CMA and
+       ``cmd[c].init``, at most once between two entries to CMA, and only
+       in the cycle after a report taken in CMA with ``spread`` set

@@ -92,7 +92,7 @@ specification, section 6.
    * - ``ctl``
      - in
      - ``osd_ctx_ctl_t``
-     - ``state``, ``clear`` and ``cma_entry`` are used
+     - ``state``, ``clear``, ``cma_entry`` and ``parity_flip`` are used
    * - ``tr_ctl``
      - in
      - ``osd_tr_ctl_t``
@@ -136,7 +136,8 @@ specification, section 6.
    * - ``ted_parity``
      - out
      - 1
-     - symbol-centre parity held since the last CMA entry, registered
+     - symbol-centre parity held since the last CMA entry or parity
+       restart, registered
 
 3 Cycle conventions
 ===================
@@ -733,6 +734,24 @@ and the trace mode of section 7.4 then brings the loop to the even lock
 point of the spike. At a DGD of ``T/2`` the sign of ``QX + QY`` fades and
 both parities are equivalent.
 
+At the end of an active cycle with ``ctl.parity_flip`` high and
+``ctl.cma_entry`` low,
+
+.. code-block:: text
+
+   PARITY = 1 - PARITY
+
+and nothing else changes. ``osd_ctx`` sends the pulse when CMA has settled
+halfway with a row of taps spread over two taps, which at a DGD of ``T/2``
+means that the measured parity was the wrong one, together with a new
+initialise command. The command then places the spike on the other parity,
+and every window whose cycle ``w + 19`` comes after the turn takes the
+trace of section 7.4 with the new sign, so the trace holds the loop on the
+new spike. ``INTEG``, ``DELTA``, ``TRK``, ``PAR_LAST`` and the detector
+carry on. A clear in the same cycle wins (section 12), and the next entry
+to CMA loads ``PAR_LAST`` again, so a turn lasts until the next clear or
+CMA entry.
+
 The header search and the X/Y row shift work on symbol decisions and need
 no change for the parity, and the centroid of section 7.6 accepts both.
 
@@ -977,7 +996,7 @@ the timing.
 ``buf_error``, the previous detector samples, ``WC``, the window
 accumulators, ``SEQ``, ``PAR_LAST``, ``PARITY`` and every valid bit to
 zero. A clear also wins over ``tr_ctl.nco_wr``, a centroid report, a CMA
-entry and a frame sync in the same cycle.
+entry, a parity turn and a frame sync in the same cycle.
 
 In a cycle in which the unit is not active, ``WC``, the window
 accumulators and ``SEQ`` load zero as well, so a window or a determinant in
@@ -1001,6 +1020,8 @@ The unit checks the following properties with concurrent assertions.
 * ``INTEG`` changes only at the end of an active cycle with a loop update,
   a pending centroid increment or a CMA entry, and ``DELTA`` only with a
   loop update, a CMA entry or a clear.
+* ``PARITY`` changes only at a clear, a CMA entry or a parity turn, and a
+  turn always changes it.
 * ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
   stays below 19.
 * A window is taken only with ``SEQ`` at zero, and the loop update of a

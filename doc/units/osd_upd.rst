@@ -18,7 +18,8 @@ Windows are captured for the owner decided ``LEAD`` slots ahead, paired with
 the CPR reference of the same beat, and consumed in the owner's slot. After
 each owned slot, at fixed cycles, the engine rounds the taps into the
 context's inactive MIMO bank, requests the swap, and reports the error
-energy, the update count, the filter tap sums and the tap energy centroid.
+energy, the update count, the filter tap sums, the tap energy centroid and
+a spread flag per row.
 Nothing in the engine waits on a lane.
 
 The unit is built from the modules listed below.
@@ -58,9 +59,10 @@ The unit is built from the modules listed below.
      - gradient and step of one filter (section 6.3)
    * - ``osd_upd_post``
      - 1
-     - post-slot rounding, tap sums, energy centroid and divider
+     - post-slot rounding, tap sums, energy centroid, divider and spread
+       flags
    * - ``osd_upd_sum``
-     - 2 in each ``osd_upd_out``, ``N + 10`` in ``osd_upd_post``
+     - 2 in each ``osd_upd_out``, ``3 N + 12`` in ``osd_upd_post``
      - pipelined adder tree, four terms per stage
    * - ``osd_upd_pkg``
      - package
@@ -626,7 +628,10 @@ early row. The centroid held in ``T`` comes from the last report of ``c``
 and does not see an ``init`` or ``orth`` of the same execution.
 
 The spike sits one tap later when ``osd_tr`` holds odd samples on symbol
-centres, so that CMA starts from outputs taken at symbol centres. The
+centres, so that CMA starts from outputs taken at symbol centres. An
+``init`` issued by a parity restart (``osd_ctx`` unit document, section
+4.4) finds ``ted_parity[c]`` already turned, so it moves the spike by one
+tap. The
 spike value 4.0 matches the channel level of the interface
 specification (complex RMS about 90) to the CMA radius (about 465 for 16QAM
 and 543 for QPSK), so CMA starts close to its radius.
@@ -728,6 +733,8 @@ until the next report of ``c``. All are zero after reset and after
      - ``sum_k t_f[k]`` per part, 18 bits
    * - ``tr_ctl[c].centroid``
      - section 8.4
+   * - ``rpt[c].spread[r]``
+     - spread flag of row ``r`` (bit 0 X, bit 1 Y), section 8.5
 
 8.4 Centroid
 ------------
@@ -745,6 +752,48 @@ The centroid uses the rounded taps ``t``:
 ``Q`` is below 1024 because ``|k - C| <= 10``. No divide operator is used.
 A positive centroid means the energy lies after the centre tap (older
 samples).
+
+8.5 Spread flag
+---------------
+
+The spread flag tells ``osd_ctx`` that a row of the taps has settled with
+its energy shared between neighbouring taps rather than on one tap, which
+happens when CMA started on the wrong sample parity. It uses the same
+squares of the rounded taps as the centroid, summed per row:
+
+.. code-block:: text
+
+   E_r[k]    = sum over f = 2r, 2r+1 of t_f[k].re^2 + t_f[k].im^2
+   MX_r      = max over k of E_r[k]
+   ES_r      = sum over k of E_r[k]
+   spread[r] = (4 * MX_r < 3 * ES_r)
+
+Row 0 is X (filters 0 and 1) and row 1 is Y (filters 2 and 3). All values
+are exact unsigned integers. ``E_r[k]`` is at most ``2^24`` (25 bits),
+``MX_r`` is 25 bits, ``ES_r`` is at most ``21 x 2^24`` (29 bits), and the
+compare is made at 31 bits. A row whose taps are all zero has
+``spread[r] = 0``. The flag is the integer form of ``MX_r < 0.75 ES_r``.
+
+The stages are listed below, each with its result registered at the end of
+the cycle. The flags wait in a delay line and go out with the report of
+section 8.3.
+
+.. list-table:: Spread flag pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``P0 + 1``
+     - squares of the rounded taps (shared with the centroid)
+   * - ``P0 + 2``
+     - ``E_r[k]``, four squares per row and tap
+   * - ``P0 + 3`` to ``P0 + 2 + NS``
+     - ``MX_r`` by a compare tree and ``ES_r`` by an adder tree, both over
+       four values per stage
+   * - ``P0 + 3 + NS``
+     - ``3 ES_r = ES_r + 2 ES_r`` and the compare
+   * - ``P0 + 17 + NS``
+     - ``rpt[c].spread`` with ``rpt[c].slot_done``
 
 9 Clear
 =======
@@ -815,5 +864,8 @@ The module carries the assertions below.
    * - ``a_post_remainder``, ``a_post_centroid_range``
      - the divider remainder is below the divisor, and the centroid lies
        within ``64`` times the largest tap offset from ``C``
+   * - ``a_post_spread_bounds``, ``a_post_spread_single``
+     - the largest row energy lies between ``ES_r / N`` and ``ES_r``, and a
+       row with its energy on one tap is never flagged
    * - ``a_sum_total``
      - in ``osd_upd_sum``, the tree gives the plain sum of its terms
