@@ -231,6 +231,7 @@ package osd_pkg;
     logic        clear;          // context reset, one cycle
     logic        clear_pending;  // clear requested and not yet issued
     logic        cma_entry;      // entry to CMA, one cycle
+    logic        parity_flip;    // CMA restart on the other sample parity, one cycle
     logic        snr_win_start;  // start a short SNR window, one cycle
   } osd_ctx_ctl_t;
 
@@ -270,6 +271,7 @@ package osd_pkg;
     logic                slot_done;    // post-slot report valid, one cycle
     logic [ENERGY_W-1:0] err_energy;   // running error energy
     logic [7:0]          updates;      // updates made in the slot
+    logic [1:0]          spread;       // row X (bit 0) or Y (bit 1) spread over taps
     logic                cmd_done;     // a command was executed, one cycle
     logic                freq_done;    // apply-frequency executed, one cycle
   } osd_upd_rpt_t;

@@ -501,6 +501,7 @@ module osd_upd
   logic        [ENERGY_W-1:0]            rpt_energy;
   logic        [         7:0]            rpt_updates;
   logic signed [  CENT_W-1:0]            rpt_centroid;
+  logic        [         1:0]            rpt_spread;
 
   osd_upd_post #(
       .CFG(CFG)
@@ -522,7 +523,8 @@ module osd_upd
       .rpt_dc       (rpt_dc),
       .rpt_energy   (rpt_energy),
       .rpt_updates  (rpt_updates),
-      .rpt_centroid (rpt_centroid)
+      .rpt_centroid (rpt_centroid),
+      .rpt_spread   (rpt_spread)
   );
 
   // ---------------------------------------------------------------------------
@@ -568,6 +570,7 @@ module osd_upd
             rpt_q[c].dc         <= rpt_dc;
             rpt_q[c].err_energy <= rpt_energy;
             rpt_q[c].updates    <= rpt_updates;
+            rpt_q[c].spread     <= rpt_spread;
             tr_q[c].cent_valid  <= 1'b1;
             tr_q[c].centroid    <= rpt_centroid;
           end

@@ -1,5 +1,5 @@
 // =============================================================================
-// osd_upd_post.sv : post-slot rounding, tap sums and energy centroid
+// osd_upd_post.sv : post-slot rounding, tap sums, centroid and spread
 // =============================================================================
 
 module osd_upd_post
@@ -34,7 +34,8 @@ module osd_upd_post
     output osd_dc_t     [         3:0] rpt_dc,
     output logic        [ENERGY_W-1:0] rpt_energy,
     output logic        [         7:0] rpt_updates,
-    output logic signed [  CENT_W-1:0] rpt_centroid
+    output logic signed [  CENT_W-1:0] rpt_centroid,
+    output logic        [         1:0] rpt_spread
 );
 
   // ---------------------------------------------------------------------------
@@ -51,6 +52,9 @@ module osd_upd_post
   localparam int unsigned ASUM_W = ACC_W + 2 * NS;
   localparam int unsigned REM_W = MSUM_W + 6;
   localparam int unsigned DCS_W = TAP_W + 2 * NS;
+  localparam int unsigned ROW_W = SQ_W + 2;
+  localparam int unsigned RSUM_W = ROW_W + 2 * NS;
+  localparam int unsigned CMP_W = RSUM_W + 2;
 
   // Stage s holds the registers written at the end of cycle P0 + s - 1
   localparam int unsigned S_TAP = 1;
@@ -58,6 +62,8 @@ module osd_upd_post
   localparam int unsigned S_SUMS = S_MOM + NS;
   localparam int unsigned S_DIV0 = S_SUMS + 1;
   localparam int unsigned S_DC = S_TAP + NS;
+  localparam int unsigned S_ROW = 3;
+  localparam int unsigned S_SPREAD = S_ROW + NS + 1;
   localparam int unsigned STAGES = S_DIV0 + QBITS;
 
   typedef logic signed [TAP_W-1:0] tap12_t;
@@ -67,6 +73,9 @@ module osd_upd_post
   typedef logic signed [MSUM_W-1:0] msum_t;
   typedef logic signed [ASUM_W-1:0] asum_t;
   typedef logic signed [DCS_W-1:0] dcs_t;
+  typedef logic signed [ROW_W-1:0] row_t;
+  typedef logic signed [RSUM_W-1:0] rsum_t;
+  typedef logic [CMP_W-1:0] cmp_t;
 
   // ---------------------------------------------------------------------------
   // Valid, context and carried report fields
@@ -243,6 +252,103 @@ module osd_upd_post
   );
 
   // ---------------------------------------------------------------------------
+  // Spread flag per row
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned level_terms(input int unsigned terms_in,
+                                              input int unsigned level);
+    int unsigned n;
+    n = terms_in;
+    for (int unsigned l = 0; l < level; l++) begin
+      n = (n + 3) / 4;
+    end
+    return n;
+  endfunction
+
+  function automatic row_t max2(input row_t a, input row_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int unsigned MAX_N = NTAPS + 3;
+
+  typedef row_t [MAX_N-1:0] max_level_t;
+
+  row_t  [     1:0]                   row_max;
+  rsum_t [     1:0]                   row_sum;
+  logic  [STAGES:S_SPREAD][      1:0] spread_q;
+
+  for (genvar r = 0; r < 2; r++) begin : g_row
+    row_t [NTAPS-1:0] row_energy;
+
+    // Filters 2r and 2r + 1, real and imaginary squares
+    for (genvar k = 0; k < NTAPS; k++) begin : g_tap
+      osd_upd_sum #(
+          .TERMS (4),
+          .TERM_W(SQ_W),
+          .SUM_W (ROW_W)
+      ) u_row (
+          .clk(clk),
+          .settled(settled),
+          .terms(sq_q[k][4*r+3:4*r]),
+          .sum(row_energy[k])
+      );
+    end
+
+    osd_upd_sum #(
+        .TERMS (NTAPS),
+        .TERM_W(ROW_W),
+        .SUM_W (RSUM_W)
+    ) u_row_sum (
+        .clk(clk),
+        .settled(settled),
+        .terms(row_energy),
+        .sum(row_sum[r])
+    );
+
+    // Compare tree, four values per stage, padding zero
+    for (genvar l = 0; l <= NS; l++) begin : g_max
+      // Padding slots and the unused slots of the last level
+      /* verilator lint_off UNUSEDSIGNAL */
+      max_level_t value;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (l == 0) begin : g_in
+        always_comb begin
+          value = '0;
+          for (int unsigned k = 0; k < NTAPS; k++) begin
+            value[k] = row_energy[k];
+          end
+        end
+      end else begin : g_cmp
+        localparam int unsigned N_OUT = level_terms(NTAPS, l);
+
+        always_ff @(posedge clk) begin
+          value <= '0;
+          for (int unsigned i = 0; i < N_OUT; i++) begin
+            value[i] <= max2(max2(g_max[l-1].value[4*i], g_max[l-1].value[4*i+1]),
+                             max2(g_max[l-1].value[4*i+2], g_max[l-1].value[4*i+3]));
+          end
+        end
+      end
+    end
+
+    assign row_max[r] = g_max[NS].value[0];
+  end
+
+  // Largest tap below three quarters of the row, 4 max < 3 sum
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < 2; r++) begin
+      cmp_t scaled_max;
+      cmp_t scaled_sum;
+      scaled_max = cmp_t'($unsigned(row_max[r])) << 2;
+      scaled_sum = cmp_t'($unsigned(row_sum[r])) + (cmp_t'($unsigned(row_sum[r])) << 1);
+      spread_q[S_SPREAD][r] <= scaled_max < scaled_sum;
+    end
+    for (int unsigned s = S_SPREAD + 1; s <= STAGES; s++) begin
+      spread_q[s] <= spread_q[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Restoring divider, one quotient bit per stage
   // ---------------------------------------------------------------------------
   logic [QBITS:0][ REM_W-1:0] rem_q;
@@ -295,6 +401,7 @@ module osd_upd_post
   assign rpt_dc      = dc_q[STAGES];
   assign rpt_energy  = energy_q[STAGES];
   assign rpt_updates = updates_q[STAGES];
+  assign rpt_spread  = spread_q[STAGES];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -319,6 +426,19 @@ module osd_upd_post
   a_post_centroid_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     rpt_valid |-> (rpt_centroid <= CENT_W'(CENT_MAX)) && (rpt_centroid >= -CENT_W'(CENT_MAX)));
+
+  for (genvar r = 0; r < 2; r++) begin : g_sva_row
+    // The largest tap lies between the mean and the whole row
+    a_post_spread_bounds :
+    assert property (@(posedge clk) disable iff (!settled)
+      (RSUM_W'(row_max[r]) <= row_sum[r]) &&
+      ((RSUM_W + 5)'(row_max[r]) * (RSUM_W + 5)'(NTAPS) >= (RSUM_W + 5)'(row_sum[r])));
+
+    // A row on one tap is never flagged
+    a_post_spread_single :
+    assert property (@(posedge clk) disable iff (!settled)
+      spread_q[S_SPREAD][r] |-> $past(RSUM_W'(row_max[r]) != row_sum[r]));
+  end
 `endif
 
 endmodule

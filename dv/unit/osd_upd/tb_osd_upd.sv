@@ -106,6 +106,21 @@ module tb_osd_upd;
     return value;
   endfunction
 
+  // Spread flag of one row of rounded taps, 4 max < 3 sum
+  function automatic bit spread_row(input longint tre[4][N], input longint tim[4][N], input int r);
+    longint row_max;
+    longint row_sum;
+    row_max = 0;
+    row_sum = 0;
+    for (int k = 0; k < N; k++) begin
+      longint energy;
+      energy = tre[2*r][k] ** 2 + tim[2*r][k] ** 2 + tre[2*r+1][k] ** 2 + tim[2*r+1][k] ** 2;
+      if (energy > row_max) row_max = energy;
+      row_sum += energy;
+    end
+    return 4 * row_max < 3 * row_sum;
+  endfunction
+
   function automatic longint trig(input int index, input bit sine);
     real angle;
     angle = 6.283185307179586 * real'(index) / 256.0;
@@ -554,6 +569,9 @@ module tb_osd_upd;
             end
             tr_o[c].cent_valid = 1;
             tr_o[c].centroid   = 12'(quo);
+            for (int r = 0; r < 2; r++) begin
+              rpt_o[c].spread[r] = spread_row(e.tr, e.ti, r);
+            end
           end
         end
       end
@@ -1002,6 +1020,7 @@ module tb_osd_upd;
   int                        loads_seen;
   int                        cmd_done_seen;
   int                        freq_done_seen;
+  int                        spread_seen    [4];
   longint                    energy_trace   [NSC] [$];
   osd_tap_t     [3:0][N-1:0] last_load      [NSC];
 
@@ -1047,6 +1066,7 @@ module tb_osd_upd;
         check($sformatf("swap[%0d]", c), bank_req[c].swap, model.swap_o[c]);
         if (rpt[c].slot_done) begin
           slot_done_seen++;
+          spread_seen[rpt[c].spread]++;
           energy_trace[c].push_back(rpt[c].err_energy);
         end
         if (rpt[c].cmd_done) cmd_done_seen++;
@@ -1111,6 +1131,148 @@ module tb_osd_upd;
     rst_n = 1'b1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Spread flag at its boundary, on a second osd_upd_post
+  // ---------------------------------------------------------------------------
+  localparam int POST_STAGES = 16 + NS;
+
+  logic                      pd_settled = 1'b0;
+  logic                      pd_start;
+  osd_mtap_t [3:0][N-1:0]    pd_taps;
+  logic                      pd_load_valid;
+  logic      [CTX_W-1:0]     pd_load_ctx;
+  osd_tap_t  [3:0][N-1:0]    pd_load_taps;
+  logic                      pd_rpt_valid;
+  logic      [CTX_W-1:0]     pd_rpt_ctx;
+  osd_dc_t   [3:0]           pd_rpt_dc;
+  logic      [ENERGY_W-1:0]  pd_rpt_energy;
+  logic      [7:0]           pd_rpt_updates;
+  logic signed [CENT_W-1:0]  pd_rpt_centroid;
+  logic      [1:0]           pd_rpt_spread;
+
+  osd_upd_post #(
+      .CFG(CFG)
+  ) u_post_dir (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .settled      (pd_settled),
+      .start_valid  (pd_start),
+      .start_ctx    (CTX_W'(0)),
+      .start_taps   (pd_taps),
+      .start_energy ('0),
+      .start_updates('0),
+      .clear        ('0),
+      .load_valid   (pd_load_valid),
+      .load_ctx     (pd_load_ctx),
+      .load_taps    (pd_load_taps),
+      .rpt_valid    (pd_rpt_valid),
+      .rpt_ctx      (pd_rpt_ctx),
+      .rpt_dc       (pd_rpt_dc),
+      .rpt_energy   (pd_rpt_energy),
+      .rpt_updates  (pd_rpt_updates),
+      .rpt_centroid (pd_rpt_centroid),
+      .rpt_spread   (pd_rpt_spread)
+  );
+
+  initial pd_start = 1'b0;
+
+  // Rounded tap value t placed exactly, h = 4096 t
+  task automatic post_case(input string what, input longint tre[4][N], input longint tim[4][N]);
+    bit [1:0] expected;
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < N; k++) begin
+        pd_taps[f][k].re = MTAP_W'(tre[f][k] * 4096);
+        pd_taps[f][k].im = MTAP_W'(tim[f][k] * 4096);
+      end
+    end
+    for (int r = 0; r < 2; r++) expected[r] = spread_row(tre, tim, r);
+    @(negedge clk);
+    pd_start = 1'b1;
+    @(negedge clk);
+    pd_start = 1'b0;
+    for (int n = 0; n < POST_STAGES - 1; n++) begin
+      if (pd_rpt_valid) break;
+      @(negedge clk);
+    end
+    if (!pd_rpt_valid) begin
+      errors++;
+      $display("post %s: no report after %0d cycles", what, POST_STAGES);
+    end else if (pd_rpt_spread !== expected) begin
+      errors++;
+      $display("post %s: spread %b expected %b", what, pd_rpt_spread, expected);
+    end else begin
+      $display("post %s: spread %b", what, pd_rpt_spread);
+    end
+  endtask
+
+  task automatic post_directed();
+    longint tre[4][N];
+    longint tim[4][N];
+    pd_taps = '0;
+    do_reset();
+    repeat (POST_STAGES + 4) @(posedge clk);
+    pd_settled = 1'b1;
+
+    // Row X on one tap, row Y empty
+    tre = '{default: 0};
+    tim = '{default: 0};
+    tre[0][C] = 1024;
+    tim[1][C] = -300;
+    post_case("single tap", tre, tim);
+    if (pd_rpt_spread != 2'b00) errors++;
+
+    // 4 max = 3 sum exactly is not spread (energies 900 and 300)
+    tre[0][C] = 30;
+    tim[1][C] = 0;
+    tre[0][C+1] = 10;
+    tim[0][C+1] = 10;
+    tre[1][C+1] = 10;
+    post_case("boundary X", tre, tim);
+    if (pd_rpt_spread != 2'b00) errors++;
+
+    // One unit more energy off the peak is spread (900 and 301)
+    tim[1][C-1] = 1;
+    post_case("boundary X plus one", tre, tim);
+    if (pd_rpt_spread != 2'b01) errors++;
+
+    // Row Y at the same boundary from filters 2 and 3, X back on one tap
+    tre = '{default: 0};
+    tim = '{default: 0};
+    tre[0][C] = 2047;
+    tim[3][C] = -1500;
+    tre[2][C+1] = 800;
+    tim[2][C+1] = 300;
+    tre[3][C+1] = -100;
+    tim[3][C+1] = 100;
+    post_case("boundary Y", tre, tim);
+    if (pd_rpt_spread != 2'b00) errors++;
+    tre[2][C-1] = -1;
+    post_case("boundary Y plus one", tre, tim);
+    if (pd_rpt_spread != 2'b10) errors++;
+
+    // Both rows spread over two equal taps, full scale
+    tre = '{default: 0};
+    tim = '{default: 0};
+    for (int f = 0; f < 4; f++) begin
+      tre[f][0]   = -2048;
+      tim[f][0]   = -2048;
+      tre[f][N-1] = -2048;
+      tim[f][N-1] = -2048;
+    end
+    post_case("full scale pair", tre, tim);
+    if (pd_rpt_spread != 2'b11) errors++;
+
+    // Every tap at full scale, sums at their largest
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < N; k++) begin
+        tre[f][k] = -2048;
+        tim[f][k] = -2048;
+      end
+    end
+    post_case("full scale all", tre, tim);
+    if (pd_rpt_spread != 2'b11) errors++;
+  endtask
+
   // Tap of the last load as a real number
   function automatic real tap_real(input int c, input int f, input int k, input bit imag);
     return imag ? real'(last_load[c][f][k].im) / 256.0 : real'(last_load[c][f][k].re) / 256.0;
@@ -1161,6 +1323,7 @@ module tb_osd_upd;
     loads_seen = 0;
     cmd_done_seen = 0;
     freq_done_seen = 0;
+    spread_seen = '{default: 0};
     void'($urandom(32'd20261220));
 
     // Random traffic, commands and clears
@@ -1190,6 +1353,12 @@ module tb_osd_upd;
         freq_done_seen, errors);
     $display("random: %0d rows delayed, %0d rows advanced", model.rows_delayed,
              model.rows_advanced);
+    $display("random: spread flags 00 %0d, 01 %0d, 10 %0d, 11 %0d", spread_seen[0],
+             spread_seen[1], spread_seen[2], spread_seen[3]);
+    if (spread_seen[0] < 20 || spread_seen[1] + spread_seen[2] + spread_seen[3] < 20) begin
+      $display("random run reached too few reports with and without a spread flag");
+      errors++;
+    end
     if (model.updates_issued < 1000 || slot_done_seen < 500 || freq_done_seen < 5
         || model.rows_delayed < 5 || model.rows_advanced < 5) begin
       $display("random run made too little traffic");
@@ -1272,11 +1441,14 @@ module tb_osd_upd;
                1, 1, C, 1));
       snr = eq_snr(1);
       $display("cma: output SNR of the loaded 12-bit taps %f dB (phase and pol order free)", snr);
+      $display("cma: spread flags of the last report %b", rpt[1].spread);
       if (last_e * 20 > first_e) begin
         $display("cma convergence failed");
         errors++;
       end
     end
+
+    post_directed();
 
     if (errors != 0) begin
       $fatal(1, "tb_osd_upd: %0d errors", errors);
