@@ -55,6 +55,7 @@ module osd_ctx_fsm
     logic              clear_pend;
     logic              clear;
     logic              cma_entry;
+    logic              parity_flip;
     logic              win_start;
     logic              init;
     logic              orth;
@@ -65,6 +66,7 @@ module osd_ctx_fsm
     logic              sing_check;
     logic              sing_wait;
     logic [UPD_W-1:0]  settle;
+    logic              spread_done;
     logic              foe_got;
     logic              edge_flag;
     logic              edge_used;
@@ -126,6 +128,7 @@ module osd_ctx_fsm
   logic [ACQ_W-1:0] acq_next;
   logic [UPD_W-1:0] settle_next;
   logic             below;
+  logic             spread_due;
   logic [RUN_W-1:0] hdr_run_next;
   logic [RUN_W-1:0] snr_run_next;
   logic [RUN_W-1:0] run_limit;
@@ -146,6 +149,7 @@ module osd_ctx_fsm
     expire       = round_tick && (acq_next >= glb_cfg.acq_window) &&
                    ((q.state == LOCK_CMA) || (q.state == LOCK_FOE) || (q.state == LOCK_SYNC));
     settle_next = sat_add(q.settle, rpt.updates);
+    spread_due   = !q.spread_done && (settle_next >= UPD_W'(ctx_cfg.cma_updates >> 1));
     hdr_run_next = evt.hdr_miss ? q.hdr_run + 1'b1 : '0;
     snr_run_next = evt.snr_low ? q.snr_run + 1'b1 : '0;
     lost         = evt.buf_error || evt.wd_expired ||
@@ -157,6 +161,7 @@ module osd_ctx_fsm
     d.en         = ctx_cfg.enable;
     d.clear      = 1'b0;
     d.cma_entry  = 1'b0;
+    d.parity_flip = 1'b0;
     d.win_start  = 1'b0;
     d.init       = 1'b0;
     d.orth       = 1'b0;
@@ -194,7 +199,16 @@ module osd_ctx_fsm
         end else if (rpt.slot_done) begin
           if (below) begin
             d.settle = settle_next;
-            if (settle_next >= UPD_W'(ctx_cfg.cma_updates)) begin
+            if (spread_due) begin
+              d.spread_done = 1'b1;
+            end
+
+            // Halfway with a row spread over taps, start again on the other parity
+            if (spread_due && (rpt.spread != 2'b00)) begin
+              d.settle      = '0;
+              d.init        = 1'b1;
+              d.parity_flip = 1'b1;
+            end else if (settle_next >= UPD_W'(ctx_cfg.cma_updates)) begin
               d.sing_check = 1'b1;
               d.sing_wait  = 1'b1;
             end
@@ -341,6 +355,7 @@ module osd_ctx_fsm
       d.cma_entry    = 1'b1;
       d.init         = 1'b1;
       d.settle       = '0;
+      d.spread_done  = 1'b0;
       d.sing_wait    = 1'b0;
       d.foe_req      = 1'b0;
       d.foe_got      = 1'b0;
@@ -381,6 +396,7 @@ module osd_ctx_fsm
     ctl.clear         = q.clear;
     ctl.clear_pending = pend_now;
     ctl.cma_entry     = q.cma_entry;
+    ctl.parity_flip   = q.parity_flip;
     ctl.snr_win_start = q.win_start;
 
     cmd               = '0;
@@ -457,6 +473,35 @@ module osd_ctx_fsm
   a_lol_count_by_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cnt.lol_count == lol_count_q) || lol_q || q.clear);
+
+  // A parity restart is a pulse in CMA with its init, once per entry to CMA
+  logic restarted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restarted_q <= 1'b0;
+    end else if (q.cma_entry || q.clear) begin
+      restarted_q <= 1'b0;
+    end else if (q.parity_flip) begin
+      restarted_q <= 1'b1;
+    end
+  end
+
+  a_flip_in_cma :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q.parity_flip |-> (q.state == LOCK_CMA) && q.init && !q.cma_entry && !q.clear);
+
+  a_flip_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q.parity_flip |-> !restarted_q);
+
+  a_flip_after_spread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q.parity_flip |-> $past(rpt.slot_done && (rpt.spread != 2'b00) && (q.state == LOCK_CMA)));
+
+  a_flip_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q.parity_flip |-> q.spread_done && (q.settle == '0) && !q.sing_wait);
 
   a_known_state :
   assert property (@(posedge clk) disable iff (!rst_n)

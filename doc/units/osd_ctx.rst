@@ -305,9 +305,9 @@ the first singularity check of that entry. A parity restart wins over a
 singularity check due at the same report. ``spread`` has one bit per row
 (``osd_upd`` unit document, section 8.5), and either bit set counts.
 
-A parity restart is not an entry to CMA. ``ctl[c].cma_entry``, the round
-count ``w``, ``attempts`` and every other register keep their values, and
-the state stays CMA. ``osd_tr`` turns its sample parity at the
+A parity restart is not an entry to CMA. ``ctl[c].cma_entry`` stays low,
+the round count ``w``, ``attempts`` and every other register keep their
+values, and the state stays CMA. ``osd_tr`` turns its sample parity at the
 ``parity_flip`` pulse, so the ``init`` command places the spike on the other
 parity when it executes at the context's next slot. Reports of slots served
 before that slot still arrive and count towards ``u``. A clear or an

@@ -313,6 +313,8 @@ class osd_ctx_fsm_model;
   bit                 pend;
   bit                 clear;
   bit                 cma_entry;
+  bit                 parity_flip;
+  bit                 spread_done;
   bit                 win_start;
   bit                 init;
   bit                 orth;
@@ -343,6 +345,10 @@ class osd_ctx_fsm_model;
   bit          [31:0] foe_word;
 
   int unsigned        visits     [6];
+  int unsigned        n_spread_checks;
+  int unsigned        n_flips;
+  int unsigned        n_flip_over_sing;
+  int unsigned        n_flip_expired;
 
   function new(int unsigned c);
     ctx = c;
@@ -352,8 +358,8 @@ class osd_ctx_fsm_model;
 
   function void reset_all();
     state = LOCK_OFF;
-    {en_prev, pend, clear, cma_entry, win_start, init, orth, apply, foe_req, sing_check,
-     sing_wait, foe_got, edge_flag, edge_used, framed, win_run} = '0;
+    {en_prev, pend, clear, cma_entry, parity_flip, spread_done, win_start, init, orth, apply,
+     foe_req, sing_check, sing_wait, foe_got, edge_flag, edge_used, framed, win_run} = '0;
     freq = 0;
     settle = 0;
     rde = 0;
@@ -396,6 +402,7 @@ class osd_ctx_fsm_model;
     ctl.clear = clear;
     ctl.clear_pending = pending_now(cfg, reset_req);
     ctl.cma_entry = cma_entry;
+    ctl.parity_flip = parity_flip;
     ctl.snr_win_start = win_start;
     cmd = '0;
     cmd.init = init;
@@ -439,6 +446,7 @@ class osd_ctx_fsm_model;
 
     // pulses last one cycle
     cma_entry = 0;
+    parity_flip = 0;
     win_start = 0;
     init = 0;
     orth = 0;
@@ -461,8 +469,13 @@ class osd_ctx_fsm_model;
     case (st)
       LOCK_OFF: if (cfg.enable && (!en_prev || clr_now) && !pnow) go_cma = 1;
       LOCK_CMA: begin
-        if (expire) go_fail = 1;
-        else if (sing_wait) begin
+        if (expire) begin
+          go_fail = 1;
+          if (rpt.slot_done && !sing_wait && !spread_done && rpt.spread != 0 &&
+              rpt.err_energy < cfg.cma_thresh &&
+              sat(settle + rpt.updates, 8191) >= (cfg.cma_updates >> 1))
+            n_flip_expired++;
+        end else if (sing_wait) begin
           if (sing_done) begin
             sing_wait = 0;
             if (sing_flag) begin
@@ -476,10 +489,27 @@ class osd_ctx_fsm_model;
           end
         end else if (rpt.slot_done) begin
           if (rpt.err_energy < cfg.cma_thresh) begin
-            settle = sat(settle + rpt.updates, 8191);
-            if (settle >= cfg.cma_updates) begin
-              sing_check = 1;
-              sing_wait  = 1;
+            int unsigned v;
+            v = sat(settle + rpt.updates, 8191);
+            if (!spread_done && v >= (cfg.cma_updates >> 1) && rpt.spread != 0) begin
+              // parity restart
+              n_spread_checks++;
+              n_flips++;
+              if (v >= cfg.cma_updates) n_flip_over_sing++;
+              spread_done = 1;
+              settle      = 0;
+              init        = 1;
+              parity_flip = 1;
+            end else begin
+              if (!spread_done && v >= (cfg.cma_updates >> 1)) begin
+                n_spread_checks++;
+                spread_done = 1;
+              end
+              settle = v;
+              if (v >= cfg.cma_updates) begin
+                sing_check = 1;
+                sing_wait  = 1;
+              end
             end
           end else settle = 0;
         end
@@ -591,6 +621,7 @@ class osd_ctx_fsm_model;
       cma_entry = 1;
       init = 1;
       settle = 0;
+      spread_done = 0;
       sing_wait = 0;
       foe_req = 0;
       foe_got = 0;
@@ -690,6 +721,10 @@ module tb_osd_ctx_fsm_bench
   bit req_held[NSC];
   int n_released[2];
   int n_at_once[2];
+  bit spread_rpt_q[NSC];
+  int flips_entry[NSC];
+  int n_flip_seen;
+  int n_flip_other_cma;
 
   initial begin
     osd_ctx_ctl_t e_ctl;
@@ -714,12 +749,16 @@ module tb_osd_ctx_fsm_bench
     foe_wait                                  = 0;
     foe_ctx                                   = 0;
     {n_track, n_lol, n_lol_sat, n_fail, n_clear, n_edge} = '0;
+    n_flip_seen      = 0;
+    n_flip_other_cma = 0;
     n_released = '{0, 0};
     n_at_once  = '{0, 0};
     for (int c = 0; c < NSC; c++) begin
       model[c]     = new(c);
       req_kind[c]  = 0;
       req_held[c]  = 1'b0;
+      spread_rpt_q[c] = 1'b0;
+      flips_entry[c]  = 0;
       sing_wait[c] = 0;
       freq_wait[c] = 0;
       win_wait[c]  = 0;
@@ -730,7 +769,8 @@ module tb_osd_ctx_fsm_bench
     for (int c = 0; c < NSC; c++) begin
       ctx_cfg[c].mod16       = c[0];
       ctx_cfg[c].cma_thresh  = 16'd100;
-      ctx_cfg[c].cma_updates = 12'd30;
+      // Odd and zero halves of the settle count as well
+      ctx_cfg[c].cma_updates = (c == 1) ? 12'd31 : (c == 2) ? 12'd1 : 12'd30;
       ctx_cfg[c].rde_updates = 12'd20;
       ctx_cfg[c].dd_updates  = 12'd20;
       ctx_cfg[c].miss_limit  = 4'(c);
@@ -770,6 +810,19 @@ module tb_osd_ctx_fsm_bench
           rpt[c].slot_done  = 1'b1;
           rpt[c].updates    = 8'($urandom_range(0, 16));
           rpt[c].err_energy = 24'($urandom_range(0, 130));
+          if ($urandom_range(0, 2) == 0) rpt[c].spread = 2'($urandom_range(1, 3));
+          // Mostly above threshold in the second quarter, so that CMA reaches the expiry unchecked
+          if (t >= CYCLES / 4 && t < CYCLES / 2) rpt[c].err_energy = 24'($urandom_range(0, 1000));
+        end
+
+        // A restart due at the round tick of an expiry
+        if (model[c].state == LOCK_CMA && !model[c].sing_wait && !model[c].spread_done &&
+            (cyc % ROUND) == 0 && model[c].acq + 1 >= glb_cfg.acq_window &&
+            $urandom_range(0, 1) == 0) begin
+          rpt[c].slot_done  = 1'b1;
+          rpt[c].updates    = 8'd16;
+          rpt[c].err_energy = '0;
+          rpt[c].spread     = 2'b01;
         end
         if ($urandom_range(0, 149) == 0) sync[c].valid = 1'b1;
         if ($urandom_range(0, 199) == 0) hdr_sf_miss[c] = 1'b1;
@@ -846,6 +899,28 @@ module tb_osd_ctx_fsm_bench
                 e_ctl, e_cmd.apply_freq, model[c].foe_req, model[c].sing_check, e_cnt);
           end
         end
+        // Parity restart: in CMA with its init, after an own spread report, once per entry
+        if (ctl[c].cma_entry || ctl[c].clear) flips_entry[c] = 0;
+        if (ctl[c].parity_flip) begin
+          n_flip_seen++;
+          flips_entry[c]++;
+          for (int o = 0; o < NSC; o++) begin
+            if (o != c && ctl[o].state == LOCK_CMA) begin
+              n_flip_other_cma++;
+              break;
+            end
+          end
+          if (ctl[c].state != LOCK_CMA || !cmd[c].init || ctl[c].cma_entry || ctl[c].clear ||
+              !spread_rpt_q[c] || flips_entry[c] > 1) begin
+            errors++;
+            if (errors < 10)
+              $display("flip ctx %0d t=%0d: state %0d init %b entry %b spread report %b flips %0d", c,
+                       t, ctl[c].state, cmd[c].init, ctl[c].cma_entry, spread_rpt_q[c],
+                       flips_entry[c]);
+          end
+        end
+        spread_rpt_q[c] = rpt[c].slot_done && (rpt[c].spread != 2'b00) && (ctl[c].state == LOCK_CMA);
+
         if (ctl[c].state == LOCK_TRACK && model[c].state != LOCK_TRACK) n_track++;
         if (ctl[c].clear) n_clear++;
         model[c].step(glb_cfg, ctx_cfg[c], reset_req[c], (cyc % ROUND) == 0, evt[c], rpt[c],
@@ -887,6 +962,30 @@ module tb_osd_ctx_fsm_bench
           errors++;
           $display("fsm bench ctx %0d: state %0d never visited", c, s);
         end
+      end
+    end
+    begin
+      int checks;
+      int flips;
+      int over_sing;
+      int expired;
+      checks = 0;
+      flips = 0;
+      over_sing = 0;
+      expired = 0;
+      for (int c = 0; c < NSC; c++) begin
+        checks += model[c].n_spread_checks;
+        flips += model[c].n_flips;
+        over_sing += model[c].n_flip_over_sing;
+        expired += model[c].n_flip_expired;
+      end
+      $display(
+          "fsm bench: spread checks %0d, parity restarts %0d (%0d seen, %0d with another context in CMA, %0d over a due singularity check), %0d restarts lost to an expiry",
+          checks, flips, n_flip_seen, n_flip_other_cma, over_sing, expired);
+      if (flips < 20 || checks - flips < 20 || n_flip_other_cma < 5 || over_sing < 1 ||
+          expired < 1) begin
+        errors++;
+        $display("fsm bench: a parity restart case was never exercised");
       end
     end
     $display(
