@@ -186,6 +186,7 @@ module osd_tr
       .narrow       (narrow),
       .acquire      (acquire),
       .cma_entry    (ctl.cma_entry),
+      .parity_flip  (ctl.parity_flip),
       .kp           (ctx_cfg.tr_kp),
       .ki           (ctx_cfg.tr_ki),
       .kp_acq       (ctx_cfg.tr_kp_acq),

@@ -19,6 +19,7 @@ module osd_tr_loop
     input logic       narrow,
     input logic       acquire,
     input logic       cma_entry,
+    input logic       parity_flip,
     input logic [4:0] kp,
     input logic [4:0] ki,
     input logic [4:0] kp_acq,
@@ -205,12 +206,14 @@ module osd_tr_loop
   logic update;
   logic integrate;
   logic restart;
+  logic turn;
   wide_t loop_term;
   wide_t cent_term;
 
   assign update    = valid_g_q && active;
   assign integrate = (valid_g_q || cent_pend_q) && active;
   assign restart   = cma_entry && active;
+  assign turn      = parity_flip && active && !cma_entry;
   assign loop_term = valid_g_q ? wide_t'(inc_q) : '0;
   assign cent_term = cent_pend_q ? wide_t'(cent_inc_q) : '0;
 
@@ -248,6 +251,9 @@ module osd_tr_loop
     end else begin
       if (track && active) begin
         trk_q <= integ_q;
+      end
+      if (turn) begin
+        parity_q <= !parity_q;
       end
       if (restart) begin
         integ_q  <= trk_q;
@@ -321,6 +327,22 @@ module osd_tr_loop
   endproperty
   a_integ_moves_on_update :
   assert property (p_integ_moves_on_update);
+
+  property p_parity_moves;
+    @(posedge clk) disable iff (!rst_n) (parity_q != $past(
+        parity_q
+    )) |-> $past(
+        clear || restart || turn
+    );
+  endproperty
+  a_parity_moves :
+  assert property (p_parity_moves);
+
+  property p_parity_turns;
+    @(posedge clk) disable iff (!rst_n) turn && !clear |=> (parity_q != $past(parity_q));
+  endproperty
+  a_parity_turns :
+  assert property (p_parity_turns);
 
   property p_centroid_pending;
     @(posedge clk) disable iff (!rst_n) cent_accept |=> cent_pend_q;

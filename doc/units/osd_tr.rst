@@ -1053,12 +1053,14 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
      - Checked
    * - 1
      - random samples at 90 percent valid, random NCO writes, ``ft_word``,
-       ``cma_entry``, centroid reports, frame syncs, clears, idle spells,
+       ``cma_entry``, ``parity_flip`` (a tenth of them together with
+       ``cma_entry``), centroid reports, frame syncs, clears, idle spells,
        loop and centroid gains, ``ted_window`` from 0 to 12 (so that windows
        are also discarded), ``ted_det_shift`` and watchdog gaps (limit 60)
      - every output and ``ted_parity`` against the model, at least one
        framed beat, one watchdog expiry and one cycle in which a loop and a
-       centroid increment both reach ``INTEG``
+       centroid increment both reach ``INTEG``, ten parity turns, one turn
+       meeting a CMA entry and one trace window used after a turn
    * - 2
      - as phase 1 with more clears and resets in mid-traffic
      - every output against the model
@@ -1114,11 +1116,11 @@ The results of the runs are given below.
      - Integrator learned from centroids (phase 9, +20 and -20 ppm)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 174,392
-     - -29.6 dB, -28.1 dB
-     - 97.6 and 98.9 percent
+     - 175,704
+     - -30.2 dB, -28.4 dB
+     - 97.5 and 99.1 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
-     - 96.8 and 99.2 percent
+     - 96.9 and 99.1 percent
      - pass
    * - ``P = 2`` (``+define+TB_P=2``)
      - 312,826
@@ -1135,8 +1137,8 @@ The results of the runs are given below.
      - 98.2 and 100.5 percent
      - pass
 
-In phase 1 at ``P = 4``, 1,958 windows closed, 523 were used and 81 of
-those took the trace.
+In phase 1 at ``P = 4``, 3,003 windows closed, 601 were used and 72 of
+those took the trace, 51 of them after a parity turn.
 
 The converged EVM is measured on the raw output against the ideal
 constellation. It includes the response of the cubic kernel near the band

@@ -19,6 +19,7 @@ class tr_stim #(
   osd_pkg::osd_lock_e        state;
   bit                        clear;
   bit                        cma_entry;
+  bit                        parity_flip;
   bit                        nco_wr;
   bit                 [31:0] nco_word;
   bit                 [31:0] ft_word;
@@ -129,6 +130,10 @@ class tr_model #(
   int            seq;
   bit            par_last;
   bit            parity;
+  bit            turned;
+  int            turns;
+  int            turns_at_entry;
+  int            windows_trace_turned;
   longint        trk;
   longint        win_take            [  $];
   longint        win_val             [  $] [9];
@@ -206,6 +211,7 @@ class tr_model #(
     seq        = 0;
     par_last   = 0;
     parity     = 0;
+    turned     = 0;
     trk        = 0;
     wd_count   = 0;
     wd_expired = 0;
@@ -614,6 +620,7 @@ class tr_model #(
           last_trace  = tm;
           if (used) windows_used++;
           if (used && tm) windows_trace++;
+          if (used && tm && turned) windows_trace_turned++;
         end
         if (win_take[e] + 35 == cycle) begin
           int  gp;
@@ -642,6 +649,12 @@ class tr_model #(
           integ_next = trk_old;
           delta_next = int'(trk_old >>> 12);
           parity     = par_last;
+          turned     = 0;
+          if (s.parity_flip) turns_at_entry++;
+        end else if (s.parity_flip) begin
+          parity = !parity;
+          turned = 1;
+          turns++;
         end
       end
 
@@ -926,6 +939,7 @@ module tb_osd_tr;
     ctl.state              = s.state;
     ctl.clear              = s.clear;
     ctl.cma_entry          = s.cma_entry;
+    ctl.parity_flip        = s.parity_flip;
     tr_ctl                 = '0;
     tr_ctl.nco_wr          = s.nco_wr;
     tr_ctl.nco_word        = s.nco_word;
@@ -1146,6 +1160,8 @@ module tb_osd_tr;
       s.nco_wr      = $urandom_range(999) < event_pm;
       s.nco_word    = $urandom();
       s.cma_entry   = $urandom_range(999) < event_pm / 2;
+      s.parity_flip = $urandom_range(999) < event_pm;
+      if (s.parity_flip && $urandom_range(9) == 0) s.cma_entry = 1;
       s.cent_valid  = $urandom_range(999) < cent_pm;
       s.centroid    = centroid_lo + int'($urandom_range(centroid_hi - centroid_lo));
       s.cent_kp     = cent_kp;
@@ -1501,6 +1517,10 @@ module tb_osd_tr;
     $display("  windows %0d, used %0d, trace mode %0d, loop and centroid increments in one cycle %0d",
              model.windows, model.windows_used, model.windows_trace, both_updates);
     if (both_updates == 0) $fatal(1, "no cycle with both integrator increments in phase 1");
+    $display("  parity turns %0d, turns meeting a CMA entry %0d, trace windows after a turn %0d",
+             model.turns, model.turns_at_entry, model.windows_trace_turned);
+    if (model.turns < 10 || model.turns_at_entry == 0 || model.windows_trace_turned == 0)
+      $fatal(1, "parity turn cases not exercised in phase 1");
 
     // Clear and reset in mid-traffic
     $display("phase 2: clear and reset under traffic");
