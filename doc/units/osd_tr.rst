@@ -92,7 +92,7 @@ specification, section 6.
    * - ``ctl``
      - in
      - ``osd_ctx_ctl_t``
-     - ``state``, ``clear`` and ``cma_entry`` are used
+     - ``state``, ``clear``, ``cma_entry`` and ``parity_flip`` are used
    * - ``tr_ctl``
      - in
      - ``osd_tr_ctl_t``
@@ -136,7 +136,8 @@ specification, section 6.
    * - ``ted_parity``
      - out
      - 1
-     - symbol-centre parity held since the last CMA entry, registered
+     - symbol-centre parity held since the last CMA entry or parity
+       restart, registered
 
 3 Cycle conventions
 ===================
@@ -733,6 +734,24 @@ and the trace mode of section 7.4 then brings the loop to the even lock
 point of the spike. At a DGD of ``T/2`` the sign of ``QX + QY`` fades and
 both parities are equivalent.
 
+At the end of an active cycle with ``ctl.parity_flip`` high and
+``ctl.cma_entry`` low,
+
+.. code-block:: text
+
+   PARITY = 1 - PARITY
+
+and nothing else changes. ``osd_ctx`` sends the pulse when CMA has settled
+halfway with a row of taps spread over two taps, which at a DGD of ``T/2``
+means that the measured parity was the wrong one, together with a new
+initialise command. The command then places the spike on the other parity,
+and every window whose cycle ``w + 19`` comes after the turn takes the
+trace of section 7.4 with the new sign, so the trace holds the loop on the
+new spike. ``INTEG``, ``DELTA``, ``TRK``, ``PAR_LAST`` and the detector
+carry on. A clear in the same cycle wins (section 12), and the next entry
+to CMA loads ``PAR_LAST`` again, so a turn lasts until the next clear or
+CMA entry.
+
 The header search and the X/Y row shift work on symbol decisions and need
 no change for the parity, and the centroid of section 7.6 accepts both.
 
@@ -977,7 +996,7 @@ the timing.
 ``buf_error``, the previous detector samples, ``WC``, the window
 accumulators, ``SEQ``, ``PAR_LAST``, ``PARITY`` and every valid bit to
 zero. A clear also wins over ``tr_ctl.nco_wr``, a centroid report, a CMA
-entry and a frame sync in the same cycle.
+entry, a parity turn and a frame sync in the same cycle.
 
 In a cycle in which the unit is not active, ``WC``, the window
 accumulators and ``SEQ`` load zero as well, so a window or a determinant in
@@ -1001,6 +1020,8 @@ The unit checks the following properties with concurrent assertions.
 * ``INTEG`` changes only at the end of an active cycle with a loop update,
   a pending centroid increment or a CMA entry, and ``DELTA`` only with a
   loop update, a CMA entry or a clear.
+* ``PARITY`` changes only at a clear, a CMA entry or a parity turn, and a
+  turn always changes it.
 * ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
   stays below 19.
 * A window is taken only with ``SEQ`` at zero, and the loop update of a
@@ -1032,12 +1053,14 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
      - Checked
    * - 1
      - random samples at 90 percent valid, random NCO writes, ``ft_word``,
-       ``cma_entry``, centroid reports, frame syncs, clears, idle spells,
+       ``cma_entry``, ``parity_flip`` (a tenth of them together with
+       ``cma_entry``), centroid reports, frame syncs, clears, idle spells,
        loop and centroid gains, ``ted_window`` from 0 to 12 (so that windows
        are also discarded), ``ted_det_shift`` and watchdog gaps (limit 60)
      - every output and ``ted_parity`` against the model, at least one
        framed beat, one watchdog expiry and one cycle in which a loop and a
-       centroid increment both reach ``INTEG``
+       centroid increment both reach ``INTEG``, ten parity turns, one turn
+       meeting a CMA entry and one trace window used after a turn
    * - 2
      - as phase 1 with more clears and resets in mid-traffic
      - every output against the model
@@ -1093,11 +1116,11 @@ The results of the runs are given below.
      - Integrator learned from centroids (phase 9, +20 and -20 ppm)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 174,392
-     - -29.6 dB, -28.1 dB
-     - 97.6 and 98.9 percent
+     - 175,704
+     - -30.2 dB, -28.4 dB
+     - 97.5 and 99.1 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
-     - 96.8 and 99.2 percent
+     - 96.9 and 99.1 percent
      - pass
    * - ``P = 2`` (``+define+TB_P=2``)
      - 312,826
@@ -1114,8 +1137,8 @@ The results of the runs are given below.
      - 98.2 and 100.5 percent
      - pass
 
-In phase 1 at ``P = 4``, 1,958 windows closed, 523 were used and 81 of
-those took the trace.
+In phase 1 at ``P = 4``, 3,003 windows closed, 601 were used and 72 of
+those took the trace, 51 of them after a parity turn.
 
 The converged EVM is measured on the raw output against the ideal
 constellation. It includes the response of the cubic kernel near the band
