@@ -164,6 +164,7 @@ module osd_ctx_probe
         iv[b+25] = int'(hdr_shift[c]);
         iv[b+26] = int'(sing_done[c]);
         iv[b+27] = int'(sing_flag[c]);
+        iv[b+28] = int'(rpt[c].spread);
       end
 
       // outputs
@@ -195,6 +196,7 @@ module osd_ctx_probe
         ov[b+16] = int'(foe_word[c]);
         ov[b+17] = int'(lol[c]);
         ov[b+18] = int'(ctl[c].clear_pending);
+        ov[b+19] = int'(ctl[c].parity_flip);
         states_seen[c] |= 1 << int'(ctl[c].state);
       end
       if (sched.now_valid) served[sched.now_ctx]++;

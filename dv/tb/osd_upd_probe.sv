@@ -162,6 +162,7 @@ module osd_upd_probe
         ov[o+16] = int'(rpt[c].updates);
         ov[o+17] = int'(rpt[c].cmd_done);
         ov[o+18] = int'(rpt[c].freq_done);
+        ov[o+19] = int'(rpt[c].spread);
         for (int f = 0; f < 4; f++)
         for (int k = 0; k < CFG.ntaps; k++) begin
           tv[DATA_STRIDE*c+(f*CFG.ntaps+k)*2]   = int'(bank_req[c].taps[f][k].re);

@@ -124,15 +124,17 @@ module tb_osd_tr #(
 
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
-      ctl.clear     = 1'b0;
-      ctl.cma_entry = 1'b0;
-      tr_ctl        = '0;
-      sync          = '0;
+      ctl.clear       = 1'b0;
+      ctl.cma_entry   = 1'b0;
+      ctl.parity_flip = 1'b0;
+      tr_ctl          = '0;
+      sync            = '0;
       case (c % 6000)
         10: begin
           ctl.state     = LOCK_CMA;
           ctl.cma_entry = 1'b1;
         end
+        300: ctl.parity_flip = 1'b1;
         500: begin
           tr_ctl.nco_wr   = 1'b1;
           tr_ctl.nco_word = rng.next();

@@ -412,7 +412,7 @@ void osd_tr_reset(int lane) {
 
 int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* ys, int kp, int ki, int kp_acq,
                 int ki_acq, int cent_kp, int cent_ki, int ted_window, int ted_det_shift, int cfg_epoch, int watchdog_limit, int state, int clear, int cma_entry,
-                int nco_wr, int nco_word, int cent_valid, int centroid, int ft_word, int sync_valid,
+                int parity_flip, int nco_wr, int nco_word, int cent_valid, int centroid, int ft_word, int sync_valid,
                 int sync_beat_idx, int sync_offset, int out_valid, int out_tag, const svBitVecVal* out_xs,
                 const svBitVecVal* out_ys, int sf_boundary, int buf_error, int wd_expired, int framed,
                 int out_nco_word, int out_ted_parity) {
@@ -437,6 +437,7 @@ int osd_tr_step(int lane, int valid, const svBitVecVal* xs, const svBitVecVal* y
   in.state = static_cast<uint32_t>(state);
   in.clear = clear != 0;
   in.cma_entry = cma_entry != 0;
+  in.parity_flip = parity_flip != 0;
   in.nco_wr = nco_wr != 0;
   in.nco_word = static_cast<uint32_t>(nco_word);
   in.cent_valid = cent_valid != 0;
@@ -599,7 +600,8 @@ enum CtxInCtxField : int {
   CI_HDR_SF_MISS,
   CI_HDR_SHIFT,
   CI_SING_DONE,
-  CI_SING_FLAG
+  CI_SING_FLAG,
+  CI_SPREAD
 };
 
 enum CtxOutField : int {
@@ -633,7 +635,8 @@ enum CtxOutCtxField : int {
   CO_FAILURES,
   CO_FOE_WORD,
   CO_LOL,
-  CO_CLEAR_PENDING
+  CO_CLEAR_PENDING,
+  CO_PARITY_FLIP
 };
 
 std::unique_ptr<osd_model::Ctx> ctx_model;
@@ -687,6 +690,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     in.hdr_shift[c] = static_cast<uint32_t>(v[CI_HDR_SHIFT]) & 3;
     in.sing_done[c] = v[CI_SING_DONE] != 0;
     in.sing_flag[c] = v[CI_SING_FLAG] != 0;
+    in.spread[c] = static_cast<uint32_t>(v[CI_SPREAD]) & 3;
   }
 
   osd_model::CtxOut out = ctx_model->step(in);
@@ -707,6 +711,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("ctl" + p + ".clear", out.ctl[c].clear, v[CO_CLEAR]);
     d.check("ctl" + p + ".clear_pending", out.ctl[c].clear_pending, v[CO_CLEAR_PENDING]);
     d.check("ctl" + p + ".cma_entry", out.ctl[c].cma_entry, v[CO_CMA_ENTRY]);
+    d.check("ctl" + p + ".parity_flip", out.ctl[c].parity_flip, v[CO_PARITY_FLIP]);
     d.check("ctl" + p + ".snr_win_start", out.ctl[c].snr_win_start, v[CO_WIN_START]);
     d.check("cmd" + p + ".init", out.cmd[c].init, v[CO_INIT]);
     d.check("cmd" + p + ".orth", out.cmd[c].orth, v[CO_ORTH]);
@@ -782,6 +787,7 @@ enum UpdOutField : int {
   UO_UPDATES,
   UO_CMD_DONE,
   UO_FREQ_DONE,
+  UO_SPREAD,
   UO_STRIDE = 24
 };
 
@@ -899,6 +905,7 @@ int osd_upd_step(const int* iv, const int* wv, const int* ov, const int* tv) {
     d.check("rpt" + p + ".updates", o.updates, v[UO_UPDATES]);
     d.check("rpt" + p + ".cmd_done", o.cmd_done, v[UO_CMD_DONE]);
     d.check("rpt" + p + ".freq_done", o.freq_done, v[UO_FREQ_DONE]);
+    d.check("rpt" + p + ".spread", o.spread, v[UO_SPREAD]);
   }
   shared_message = d.text.str();
   return d.count;
