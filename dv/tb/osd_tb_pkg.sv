@@ -1226,11 +1226,14 @@ package osd_tb_pkg;
     // every context on, starting from OFF, each applied within a few cycles
     task enable_all();
       bit [31:0] rot;
+      bit [31:0] cma_updates;
       bit        rot_given = $value$plusargs("ctx_rot=%h", rot);
+      bit        cma_given = $value$plusargs("ctx_cma_updates=%d", cma_updates);
       for (int c = 0; c < cfg.nsc; c++) begin
         osd_lock_e state;
         bit        framed;
         if (rot_given) apb.write(osd_regmap::ctx(c, osd_regmap::ROT), rot);
+        if (cma_given) apb.write(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), cma_updates);
         control(c, 1'b1, mod16_of(c), 1'b0, 1'b1);
         wait_apply(c, 16);
         read_state(c, state, framed);
