@@ -19,7 +19,7 @@ polarization rotation that occurs after the DGD of the fiber needs its
 correction ahead of the equalizer, where it is memoryless. ``R`` is adapted
 once per beat from the decision-directed error of two symbols, formed with
 the references of ``osd_cpr`` and brought back to the rotator output
-through the centre taps of the butterfly. A leak pulls ``R`` toward
+through the three middle taps of the butterfly. A leak pulls ``R`` toward
 identity, so the slow part of a rotation moves into the taps and the
 polarization tracker of ``osd_cpr`` never shares a rotation with ``R``.
 The history and the engine windows hold rotated samples, so the engine
@@ -203,15 +203,21 @@ off, so ``R`` stays at identity, and a leak of 0 turns the leak off.
 4.2 Pairing buffer
 ------------------
 
+The gradient reads the taps ``C - 1``, ``C`` and ``C + 1`` of every
+filter, numbered ``a = 0``, 1 and 2 (tap ``C - 1 + a``). At a DGD of T/2
+each row of the equalizer has its energy on two adjacent taps, and a
+gradient through tap ``C`` alone is then biased.
+
 The unit keeps, for each beat, the two equalized symbols of the picks and
-the input samples at their centre taps until ``osd_cpr`` returns the
+the input samples under their gradient taps until ``osd_cpr`` returns the
 references of the same beat. For pick ``i`` (``j_i`` as in section 3.5) and
 output polarization ``o``, ``y[i][o]`` is symbol ``j_i`` of ``eq_beat``
-polarization ``o``. For input polarization ``p``, ``u[i][p]`` is input
-sample ``2 j_i - C`` of polarization ``p`` before the rotation. An index
-below zero reaches into a raw history of the last ``C`` input samples per
-polarization of earlier accepted beats, which is zero after reset and a
-clear and advances with accepted beats.
+polarization ``o``. For input polarization ``p``, ``u[i][a][p]`` is input
+sample ``2 j_i - (C - 1 + a)`` of polarization ``p`` before the rotation,
+so 12 samples are kept per beat. An index below zero reaches into a raw
+history of the last ``C + 1`` input samples per polarization of earlier
+accepted beats, which is zero after reset and a clear and advances with
+accepted beats.
 
 The buffer has ``Q`` entries, where ``Q`` is the smallest power of two of
 at least ``L + CPR_LAT + 1`` (32 for ``P`` = 8 and 4, 64 for ``P`` = 2).
@@ -253,48 +259,54 @@ the error in the equalizer output domain is exact in 13 bits.
 
    err[i][o] = ref[i][o] - y[i][o]
 
-The error is brought back to the rotator output through the centre taps
-``g[o][q]``, tap ``C`` of filter ``2o + q`` of bank ``active`` in cycle
-``d + 2``. The taps are conjugated.
+The error is brought back to the rotator output through each gradient
+tap ``g[a][o][q]``, tap ``C - 1 + a`` of filter ``2o + q`` of bank
+``active`` in cycle ``d + 2``. The taps are conjugated, and every sum is
+exact (28 bits are carried).
 
 .. code-block:: text
 
-   B[i][q].re = sum_{o=0}^{1} g[o][q].re * err[i][o].re + g[o][q].im * err[i][o].im
-   B[i][q].im = sum_{o=0}^{1} g[o][q].re * err[i][o].im - g[o][q].im * err[i][o].re
-   eps[i][q]  = sat_16((B[i][q] + 128) >>> 8), real and imaginary parts alike
+   B[a][i][q].re = sum_{o=0}^{1} g[a][o][q].re * err[i][o].re + g[a][o][q].im * err[i][o].im
+   B[a][i][q].im = sum_{o=0}^{1} g[a][o][q].re * err[i][o].im - g[a][o][q].im * err[i][o].re
+   eps[a][i][q]  = sat_16((B[a][i][q] + 128) >>> 8), real and imaginary parts alike
 
 4.4 Gradient and update
 -----------------------
 
-The gradient of entry ``R[q][p]`` correlates the back-projected error with
-the conjugate of the input sample.
+The gradient of entry ``R[q][p]`` correlates the back-projected error of
+each tap with the conjugate of the input sample under that tap. The sums
+over the picks (``T``, cycle ``d + 6``) and over the taps (``G``, cycle
+``d + 7``) are exact, in 28 and 30 bits.
 
 .. code-block:: text
 
-   G[q][p].re = sum_{i=0}^{1} eps[i][q].re * u[i][p].re + eps[i][q].im * u[i][p].im
-   G[q][p].im = sum_{i=0}^{1} eps[i][q].im * u[i][p].re - eps[i][q].re * u[i][p].im
+   T[a][q][p].re = sum_{i=0}^{1} eps[a][i][q].re * u[i][a][p].re + eps[a][i][q].im * u[i][a][p].im
+   T[a][q][p].im = sum_{i=0}^{1} eps[a][i][q].im * u[i][a][p].re - eps[a][i][q].re * u[i][a][p].im
+   G[q][p]       = sum_{a=0}^{2} T[a][q][p], real and imaginary parts alike
 
 Each entry has an accumulator ``Acc[q][p]`` of 22-bit signed real and
 imaginary parts with 20 fraction bits. Identity ``I`` is ``2^20`` on the
 real parts of ``Acc[0][0]`` and ``Acc[1][1]`` and zero elsewhere. With the
-step ``s`` copy read in cycle ``d + 7`` and the leak ``k`` copy read in
-cycle ``d + 8``, every part of every accumulator is updated at the end of
-cycle ``d + 8`` as follows.
+step ``s`` copy read in cycle ``d + 8`` and the leak ``k`` copy read in
+cycle ``d + 9``, every part of every accumulator is updated at the end of
+cycle ``d + 9`` as follows.
 
 .. code-block:: text
 
    lk  = (k == 0) ? 0 : (Acc - I) >>> k
    Acc = sat_22(Acc + (G >>> s) - lk)
 
-The update is made only when ``s`` is not zero and ``ctl.state`` is SYNC or
-TRACK in cycle ``d + 8``. Otherwise it is discarded, and ``Acc`` keeps its
+The hardware clamps ``G >>> s`` to 24 bits before the sum, which changes
+no result because any value beyond that range saturates ``Acc``. The
+update is made only when ``s`` is not zero and ``ctl.state`` is SYNC or
+TRACK in cycle ``d + 9``. Otherwise it is discarded, and ``Acc`` keeps its
 value.
 
 ``R`` follows the accumulators one cycle later. At the end of every cycle
 each part of ``R`` becomes ``sat_14((Acc + 128) >>> 8)`` of that cycle's
-``Acc``. An update made at the end of cycle ``d + 8`` therefore reaches
-``R`` at the end of cycle ``d + 9``, and the first beat to use it is the one
-accepted in cycle ``d + 10`` or later.
+``Acc``. An update made at the end of cycle ``d + 9`` therefore reaches
+``R`` at the end of cycle ``d + 10``, and the first beat to use it is the
+one accepted in cycle ``d + 11`` or later.
 
 4.5 Reset, clear and entry to CMA
 ---------------------------------
@@ -312,15 +324,15 @@ update in flight and every reference of the clear cycle.
 -------------
 
 An update changes the equalizer output by about ``2 |g|^2 |x|^2 2^-(20 + s)``
-times the error, with ``|g|`` the magnitude of the centre taps and
-``|x|^2`` the mean input sample energy. With ``|g|`` near the initial spike
-of 4.0 and the interface specification's sample level (complex RMS about
-90), this is about ``0.25 * 2^-s``. With every cycle valid the delay from
-a beat's acceptance to the first beat that uses its update is ``L + 44``
-beats (46 at ``P = 8``, 52 at ``P = 2``), and a first-order loop with a
-delay of ``D`` updates is stable below ``2 sin(pi / (2 (2D + 1)))``, which
-is 0.034 at ``P = 8`` and 0.030 at ``P = 2``. A step of 4 or more is
-therefore needed. The leak moves ``Acc - I`` toward zero by the fraction
+times the error, with ``|g|^2`` the energy of the three gradient taps of a
+row and ``|x|^2`` the mean input sample energy. With ``|g|`` near the
+initial spike of 4.0 and the interface specification's sample level
+(complex RMS about 90), this is about ``0.25 * 2^-s``. With every cycle
+valid the delay from a beat's acceptance to the first beat that uses its
+update is ``L + 45`` beats (47 at ``P = 8``, 53 at ``P = 2``), and a
+first-order loop with a delay of ``D`` updates is stable below
+``2 sin(pi / (2 (2D + 1)))``, which is 0.033 at ``P = 8`` and 0.029 at
+``P = 2``. A step of 4 or more is therefore needed. The leak moves ``Acc - I`` toward zero by the fraction
 ``2^-k`` per update.
 
 5 Tap banks
@@ -438,7 +450,7 @@ cycle ``d``.
    * - ``d + 1``
      - tags compared, error formed
    * - ``d + 2``
-     - centre taps read, back-projection products
+     - gradient taps read, back-projection products
    * - ``d + 3``
      - back-projection sums
    * - ``d + 4``
@@ -446,12 +458,14 @@ cycle ``d``.
    * - ``d + 5``
      - gradient products
    * - ``d + 6``
-     - gradient sums
+     - sums over the picks, one per tap
    * - ``d + 7``
-     - step shift
+     - sum over the taps
    * - ``d + 8``
-     - leak and accumulator update
+     - step shift
    * - ``d + 9``
+     - leak and accumulator update
+   * - ``d + 10``
      - ``R`` registered
 
 The references of beat ``b`` return in cycle ``t_eq(b + L) + CPR_LAT``,
@@ -476,8 +490,8 @@ every slice takes them from there. Each of the three products is exact in
 bit for bit. In the rotator, ``a + b`` of each input sample is shared by
 both rotated polarizations, and ``d - c`` and ``c + d`` (15 bits) are formed
 from the ``R`` register in the product stage. The rotator costs ``8P``
-complex products per beat, or ``24P`` real multipliers. The update uses 64 real multipliers of
-16 bits or less in the plain four-product form.
+complex products per beat, or ``24P`` real multipliers. The update uses
+192 real multipliers of 16 bits or less in the plain four-product form.
 
 7 Assertions
 ============
