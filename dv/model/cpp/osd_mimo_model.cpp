@@ -118,7 +118,8 @@ MimoOut Mimo::begin() {
       out.eq_valid = true;
       out.eq = e.eq;
       for (int i = 0; i < 2; i++)
-        for (int pol = 0; pol < 2; pol++) eq_raw_[i][pol] = e.raw[i][pol];
+        for (int a = 0; a < 3; a++)
+          for (int pol = 0; pol < 2; pol++) eq_raw_[i][a][pol] = e.raw[i][a][pol];
     }
   }
   while (!pipe_.empty() && pipe_.front().cycle + 8 <= c) pipe_.pop_front();
@@ -162,13 +163,16 @@ void Mimo::advance(const MimoIn& in) {
         rb.s[q][i] = Cplx(scale(re), scale(im));
       }
     }
+    // raw history of C + 1 samples, so sample 2j - (C - 1 + a) is ext[2j + 2 - a]
+    int depth = centre_ + 1;
     for (int pol = 0; pol < 2; pol++) {
       const auto& beat = pol == 0 ? in.beat.x : in.beat.y;
       std::array<Cplx, 2 * MAX_P + MAX_NTAPS> ext{};
-      for (int i = 0; i < centre_; i++) ext[i] = raw_history_[pol][i];
-      for (int i = 0; i < 2 * p_; i++) ext[centre_ + i] = beat[i];
-      for (int pick = 0; pick < 2; pick++) rb.raw[pick][pol] = ext[2 * (j0 + pick * p_ / 2)];
-      for (int i = 0; i < centre_; i++) raw_history_[pol][i] = ext[2 * p_ + i];
+      for (int i = 0; i < depth; i++) ext[i] = raw_history_[pol][i];
+      for (int i = 0; i < 2 * p_; i++) ext[depth + i] = beat[i];
+      for (int pick = 0; pick < 2; pick++)
+        for (int a = 0; a < 3; a++) rb.raw[pick][a][pol] = ext[2 * (j0 + pick * p_ / 2) + 2 - a];
+      for (int i = 0; i < depth; i++) raw_history_[pol][i] = ext[2 * p_ + i];
     }
     if (rb.tag.sof || !copy_taken_ || rb.tag.cfg_epoch != last_epoch_) copy_next_ = in.cfg;
     copy_taken_ = true;
@@ -190,7 +194,8 @@ void Mimo::advance(const MimoIn& in) {
       for (int i = 0; i < h; i++) e.ext[pol][i] = history_[pol][i];
       for (int i = 0; i < 2 * p_; i++) e.ext[pol][h + i] = rb.s[pol][i];
       for (int i = 0; i < h; i++) history_[pol][i] = e.ext[pol][2 * p_ + i];
-      for (int pick = 0; pick < 2; pick++) e.raw[pick][pol] = rb.raw[pick][pol];
+      for (int pick = 0; pick < 2; pick++)
+        for (int a = 0; a < 3; a++) e.raw[pick][a][pol] = rb.raw[pick][a][pol];
     }
     pipe_.push_back(e);
     rot_pipe_.pop_front();
@@ -235,7 +240,7 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
       for (int i = 0; i < 2; i++)
         for (int o = 0; o < 2; o++) {
           u.err[i][o] = Cplx(in.ref[i][o].re - e.y[i][o].re, in.ref[i][o].im - e.y[i][o].im);
-          u.u[i][o] = e.u[i][o];
+          for (int a = 0; a < 3; a++) u.u[i][a][o] = e.u[i][a][o];
         }
       updates_.push_back(u);
     }
@@ -251,7 +256,8 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
       int j = j0 + i * p_ / 2;
       e.y[i][0] = out.eq.x[j];
       e.y[i][1] = out.eq.y[j];
-      for (int pol = 0; pol < 2; pol++) e.u[i][pol] = eq_raw_[i][pol];
+      for (int a = 0; a < 3; a++)
+        for (int pol = 0; pol < 2; pol++) e.u[i][a][pol] = eq_raw_[i][a][pol];
     }
   }
 
@@ -264,32 +270,35 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
   bool tracking = in.state == 3 || in.state == 4;
   for (Update& u : updates_) {
     if (u.cycle + 2 == c) {
-      Cplx eps[2][2];
+      // back-projection through taps C - 1, C and C + 1, then the gradient summed over them
+      Cplx eps[3][2][2];
       const auto& bank = bank_[active_ ? 1 : 0];
-      for (int i = 0; i < 2; i++)
-        for (int q = 0; q < 2; q++) {
-          int64_t re = 0;
-          int64_t im = 0;
-          for (int o = 0; o < 2; o++) {
-            const Cplx& g = bank[2 * o + q][centre_];
-            re += g.re * u.err[i][o].re + g.im * u.err[i][o].im;
-            im += g.re * u.err[i][o].im - g.im * u.err[i][o].re;
+      for (int a = 0; a < 3; a++)
+        for (int i = 0; i < 2; i++)
+          for (int q = 0; q < 2; q++) {
+            int64_t re = 0;
+            int64_t im = 0;
+            for (int o = 0; o < 2; o++) {
+              const Cplx& g = bank[2 * o + q][centre_ - 1 + a];
+              re += g.re * u.err[i][o].re + g.im * u.err[i][o].im;
+              im += g.re * u.err[i][o].im - g.im * u.err[i][o].re;
+            }
+            eps[a][i][q] = Cplx(sat((re + 128) >> 8, 16), sat((im + 128) >> 8, 16));
           }
-          eps[i][q] = Cplx(sat((re + 128) >> 8, 16), sat((im + 128) >> 8, 16));
-        }
       for (int q = 0; q < 2; q++)
         for (int p = 0; p < 2; p++) {
           int64_t re = 0;
           int64_t im = 0;
-          for (int i = 0; i < 2; i++) {
-            re += eps[i][q].re * u.u[i][p].re + eps[i][q].im * u.u[i][p].im;
-            im += eps[i][q].im * u.u[i][p].re - eps[i][q].re * u.u[i][p].im;
-          }
+          for (int a = 0; a < 3; a++)
+            for (int i = 0; i < 2; i++) {
+              re += eps[a][i][q].re * u.u[i][a][p].re + eps[a][i][q].im * u.u[i][a][p].im;
+              im += eps[a][i][q].im * u.u[i][a][p].re - eps[a][i][q].re * u.u[i][a][p].im;
+            }
           u.grad[q][p] = Cplx(re, im);
         }
     }
-    if (u.cycle + 7 == c) u.step = copy_.rot_step;
-    if (u.cycle + 8 == c && u.step != 0 && tracking) {
+    if (u.cycle + 8 == c) u.step = copy_.rot_step;
+    if (u.cycle + 9 == c && u.step != 0 && tracking) {
       int k = static_cast<int>(copy_.rot_leak);
       int s = static_cast<int>(u.step);
       for (int q = 0; q < 2; q++)
@@ -303,7 +312,7 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
         }
     }
   }
-  while (!updates_.empty() && updates_.front().cycle + 8 <= c) updates_.pop_front();
+  while (!updates_.empty() && updates_.front().cycle + 9 <= c) updates_.pop_front();
 }
 
 }  // namespace osd_model

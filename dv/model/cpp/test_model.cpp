@@ -267,8 +267,8 @@ int main() {
       in.swap = c == 1;
       in.taps[0][centre] = Cplx(256, 0);
       in.taps[3][centre] = Cplx(256, 0);
-      // beats 0 to 2 in cycles 2 to 4, beat 3 in cycle 24 after the update
-      int beat = c >= 2 && c <= 4 ? c - 2 : (c == 24 ? 3 : -1);
+      // beats 0 to 2 in cycles 2 to 4, beat 3 in cycle 25 after the update
+      int beat = c >= 2 && c <= 4 ? c - 2 : (c == 25 ? 3 : -1);
       if (beat >= 0) {
         in.valid = true;
         in.beat.tag.beat_idx = beat;
@@ -293,16 +293,17 @@ int main() {
     EXPECT_EQ(eq_x[12][0].re, 0);
     EXPECT_EQ(eq_x[12][2].re, 400);
     EXPECT_EQ(eq_x[13][0].re, 400);
+    // Taps C - 1 and C + 1 are zero, so only tap C carries the error:
     // eps = (256 * 200 + 128) >>> 8 = 200, G = 2 * 200 * 400 = 160000,
     // Acc = 2^20 + (160000 >>> 1) = 1128576, R = (Acc + 128) >>> 8 = 4409
-    // at the end of cycle d + 9 = 23
-    EXPECT_EQ(rot_seen[23].re, 4096);
-    EXPECT_EQ(rot_seen[24].re, 4409);
-    EXPECT_EQ(rot_seen[24].im, 0);
+    // at the end of cycle d + 10 = 24
+    EXPECT_EQ(rot_seen[24].re, 4096);
+    EXPECT_EQ(rot_seen[25].re, 4409);
+    EXPECT_EQ(rot_seen[25].im, 0);
     // beat 3 rotated: (4409 * 400 + 2048) >>> 12 = 431, history of beat 2 at 400
-    EXPECT_EQ(eq_valid[34], true);
-    EXPECT_EQ(eq_x[34][1].re, 400);
-    EXPECT_EQ(eq_x[34][2].re, 431);
+    EXPECT_EQ(eq_valid[35], true);
+    EXPECT_EQ(eq_x[35][1].re, 400);
+    EXPECT_EQ(eq_x[35][2].re, 431);
     // entry to CMA returns R to identity at the end of its cycle
     EXPECT_EQ(rot_seen[30].re, 4409);
     EXPECT_EQ(rot_seen[31].re, 4096);
