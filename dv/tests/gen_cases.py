@@ -100,6 +100,15 @@ CASES = {
         dict(seed=1602, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
              dgd_symbols=0.5, psp_theta=Q4, timing=0.0, start_symbol=5555),
     ]),
+    # 16QAM at a DGD of T/2 with the symbol centres on odd samples, so CMA
+    # from reset starts on the wrong parity and the spread check restarts it
+    "dgd_half_parity": dict(superframes=10, subcarriers=[
+        dict(seed=1611, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             dgd_symbols=0.5, psp_theta=Q4, timing=0.5, start_symbol=2300),
+        dict(seed=1612, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-120e6, dgd_symbols=0.5, psp_theta=Q4, timing=0.55,
+             start_symbol=6100),
+    ]),
     "rot50k_after_dgd": dict(superframes=6, subcarriers=[
         dict(seed=1701, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=100e6, dgd_symbols=0.5, psp_theta=0.3,
