@@ -29,7 +29,7 @@ TR_LAT      = 12
 MIMO_LAT    = 8
 CPR_LAT     = 24
 TRK_DELAY   = 29                  # tracker update to the first beat using it
-ROT_DELAY   = 44                  # rotator update to the first beat using it
+ROT_DELAY   = 45                  # rotator update to the first beat using it
 ROT_FRAC    = 20                  # fraction bits of the rotator accumulators
 FOE_POINTS  = 256
 FOE_PERIODS = 8
@@ -96,6 +96,7 @@ class RxCfg:
     rot_step: float = 0.0             # input rotator step, 0 for off (register reset)
     rot_leak: float = 2.0 ** -12      # rotator leak toward identity per update
     rot_after_trk: bool = False       # rotator error after the tracker, not before
+    rot_span: int = 1                 # gradient taps each side of centre, None for all
     cpr_window: int = 32
     bps_phases: int = 16
     bps_l2: bool = False              # squared distance instead of clipped L1
@@ -451,7 +452,7 @@ class Lane:
         self.rot_acc = np.eye(2, dtype=complex)
         self.rot_pending = collections.deque()
         self.rot_beats = {}
-        self.rot_raw = np.zeros((2, self.centre), dtype=complex)
+        self.rot_raw = np.zeros((2, self.ntaps - 1), dtype=complex)
 
     def rot_apply(self, s, cycle):
         """Samples of a beat through the rotator value of the cycle it enters."""
@@ -459,18 +460,29 @@ class Lane:
             self.rot = self.rot_pending.popleft()[1]
         return self.rot @ s
 
+    def rot_taps(self):
+        """Equalizer taps of the rotator gradient."""
+        span = self.cfg.rot_span
+        if span is None:
+            return np.arange(self.ntaps)
+        return np.arange(max(self.centre - span, 0), min(self.centre + span, self.ntaps - 1) + 1)
+
     def rot_keep(self, s, y, tag):
-        """Outputs of the two picks and the input samples at their centre taps."""
+        """Outputs of the two picks and the input samples at the gradient taps."""
         ext = np.concatenate([self.rot_raw, s], axis=1)
-        self.rot_raw = ext[:, ext.shape[1] - self.centre:]
+        self.rot_raw = ext[:, ext.shape[1] - (self.ntaps - 1):]
         j0 = tag["beat_idx"] % (self.p // 2)
         picks = np.array([j0, j0 + self.p // 2])
-        self.rot_beats[tag["stream"]] = (y[:, picks], ext[:, 2 * picks])
+        h = self.ntaps - 1
+        taps = self.rot_taps()
+        # (2, tap, pick): raw input under tap k of pick j
+        u = ext[:, h + 2 * picks[None, :] - taps[:, None]]
+        self.rot_beats[tag["stream"]] = (y[:, picks], u)
         if len(self.rot_beats) > 64:
             self.rot_beats.pop(next(iter(self.rot_beats)))
 
     def rot_update(self, out, state, cycle):
-        """Error of the picks back through the centre taps, step and leak."""
+        """Error of the picks back through the equalizer taps, step and leak."""
         kept = self.rot_beats.pop(out["tag"]["stream"], None)
         if not self.cfg.rot_step or kept is None or state not in (SYNC, TRACK):
             return
@@ -481,9 +493,11 @@ class Lane:
             err = np.conj(self.jones[1]).T @ (out["ref"] - self.sym_u[self.cpr_next - 1][:, picks])
         else:
             err = out["ref"] - y
-        taps = self.bank[:, self.centre].reshape(2, 2)
-        eps = np.conj(taps).T @ err * 128.0
-        grad = eps @ np.conj(u).T / 2.0 ** ROT_FRAC
+        grad = np.zeros((2, 2), dtype=complex)
+        for i, k in enumerate(self.rot_taps()):
+            eps = np.conj(self.bank[:, k].reshape(2, 2)).T @ err * 128.0
+            grad += eps @ np.conj(u[:, i]).T
+        grad /= 2.0 ** ROT_FRAC
         leak = self.cfg.rot_leak * (self.rot_acc - np.eye(2))
         self.rot_acc = self.rot_acc + self.cfg.rot_step * grad - leak
         self.rot_pending.append((cycle + ROT_DELAY, self.rot_acc.copy()))

@@ -8,12 +8,15 @@ T/4 and T/2, for each tracker and input rotator setting. Not part of make
 test-py; a run takes about 20 seconds of one core (make study-rot).
 
     python3 dv/model/osd_trk_study.py [--taps 3] [--mods qpsk,16qam]
-        [--snr 14,20] [--rot off,7/8,5/16u] [--sfs 6] [--hold] [--jobs 2]
+        [--snr 14,20] [--rot off,7/8:0,5/16u] [--sfs 6] [--hold] [--jobs 2]
 
 A rotator setting is off or STEP/LEAK, the exponents k of the register
-values 2^-k, with a leak of 0 for none. A setting that ends in u takes the
+values 2^-k, with a leak of 0 for none. A u after the leak takes the
 rotator's error after the tracker (the tracker outputs of the two symbols,
-back through its centre tap) in place of the equalizer outputs. Every
+back through its centre tap) in place of the equalizer outputs. A suffix
+:N sets the equalizer taps on each side of the centre that the gradient
+reads, :0 for the centre tap alone and :a for every tap, and without it
+the float model's default applies. Every
 penalty is taken against the static channel of the same DGD, modulation
 and SNR with the rotator off. With --hold the timing loop
 and the centroid terms are off. The channels have no timing offset, so this
@@ -33,6 +36,7 @@ P = 8
 NTAPS = 11
 SF = osd_chan.SF_SYMBOLS
 ROTATION = 50e3
+DEFAULT_SPAN = rx_model.RxCfg().rot_span
 
 # ------------------------------------------------------------------------------
 # Channels
@@ -53,8 +57,10 @@ def rot_setting(text):
     """Register exponents of a rotator setting, None for off."""
     if text == "off":
         return None
+    text, _, span = text.partition(":")
     step, leak = text.split("/")
-    return int(step), int(leak.rstrip("u")), leak.endswith("u")
+    span = DEFAULT_SPAN if not span else None if span == "a" else int(span)
+    return int(step), int(leak.rstrip("u")), leak.endswith("u"), span
 
 
 def one(job):
@@ -71,7 +77,7 @@ def one(job):
     if rot is not None:
         # a leak exponent of 0 turns the leak off, as in the register
         gains.update(rot_step=2.0 ** -rot[0], rot_leak=2.0 ** -rot[1] if rot[1] else 0.0,
-                     rot_after_trk=rot[2])
+                     rot_after_trk=rot[2], rot_span=rot[3])
     else:
         gains.update(rot_step=0.0, rot_leak=0.0)
     start = time.time()
@@ -91,7 +97,10 @@ def one(job):
 
 
 def label(rot):
-    return "off" if rot is None else f"{rot[0]}/{rot[1]}" + ("u" if rot[2] else "")
+    if rot is None:
+        return "off"
+    span = "" if rot[3] == DEFAULT_SPAN else ":a" if rot[3] is None else f":{rot[3]}"
+    return f"{rot[0]}/{rot[1]}" + ("u" if rot[2] else "") + span
 
 
 def main():
@@ -127,7 +136,7 @@ def main():
             snr[job] = value
             mod, snr_db, ch, _, rot, _, _ = job
             text = "no TRACK" if value is None else f"{value:.2f} dB"
-            print(f"# {mod:5s} {snr_db:4.0f} dB  {ch:15s} rot {label(rot):6s} {text:9s}"
+            print(f"# {mod:5s} {snr_db:4.0f} dB  {ch:15s} rot {label(rot):8s} {text:9s}"
                   f" {seconds:4.0f} s  {log}", flush=True)
 
     # penalties against the static channel, rotator off
