@@ -56,9 +56,9 @@ module osd_mimo
   // ---------------------------------------------------------------------------
   // Input rotator
   // ---------------------------------------------------------------------------
-  osd_rot_mat_t       rot;
-  tr_beat_t           rot_beat;
-  osd_tap_t     [3:0] centre;
+  osd_rot_mat_t                     rot;
+  tr_beat_t                         rot_beat;
+  osd_tap_t     [ROT_TAPS-1:0][3:0] grad_taps;
 
   osd_mimo_rot #(
       .CFG      (CFG),
@@ -78,15 +78,15 @@ module osd_mimo
       .eq_beat_t(eq_beat_t),
       .dd_ref_t (dd_ref_t)
   ) u_rot_upd (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ctx_cfg(ctx_cfg),
-      .ctl    (ctl),
-      .tr_beat(tr_beat),
-      .eq_beat(eq_beat),
-      .dd_ref (dd_ref),
-      .centre (centre),
-      .rot    (rot)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_cfg  (ctx_cfg),
+      .ctl      (ctl),
+      .tr_beat  (tr_beat),
+      .eq_beat  (eq_beat),
+      .dd_ref   (dd_ref),
+      .grad_taps(grad_taps),
+      .rot      (rot)
   );
 
   // ---------------------------------------------------------------------------
@@ -149,8 +149,10 @@ module osd_mimo
   end
 
   always_comb begin
-    for (int f = 0; f < 4; f++) begin
-      centre[f] = bank[active_q][f][CENTRE];
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int f = 0; f < 4; f++) begin
+        grad_taps[a][f] = bank[active_q][f][CENTRE-ROT_SPAN+a];
+      end
     end
   end
 

@@ -13,6 +13,8 @@ package osd_mimo_pkg;
   localparam int unsigned RACC_FRAC = 20;
   localparam int unsigned EPS_W = 16;  // back-projected error I and Q
   localparam int unsigned ROT_LAT = 2;  // accepted beat to butterfly entry
+  localparam int unsigned ROT_SPAN = 1;  // gradient taps each side of the centre
+  localparam int unsigned ROT_TAPS = 2 * ROT_SPAN + 1;
 
   localparam logic signed [ROT_W-1:0] ROT_ONE = ROT_W'(1 << ROT_FRAC);
   localparam logic signed [RACC_W-1:0] RACC_ONE = RACC_W'(1 << RACC_FRAC);

@@ -25,8 +25,8 @@ module osd_mimo_rot_upd
     input eq_beat_t eq_beat,
     input dd_ref_t  dd_ref,
 
-    // Centre taps of filters xx, xy, yx, yy of the active bank
-    input osd_tap_t [3:0] centre,
+    // Taps C - 1 to C + 1 of filters xx, xy, yx, yy of the active bank
+    input osd_tap_t [ROT_TAPS-1:0][3:0] grad_taps,
 
     output osd_rot_mat_t rot
 );
@@ -38,7 +38,8 @@ module osd_mimo_rot_upd
   localparam int unsigned NTAPS = CFG.ntaps;
   localparam int unsigned HALF_P = P / 2;
   localparam int unsigned CENTRE = 2 * (NTAPS / 4);
-  localparam int unsigned RAW_EXT = CENTRE + 2 * P;
+  localparam int unsigned RAW_DEPTH = CENTRE + ROT_SPAN;
+  localparam int unsigned RAW_EXT = RAW_DEPTH + 2 * P;
   localparam int unsigned LOOKAHEAD = (15 + P - 1) / P;
   localparam int unsigned DEPTH = 1 << $clog2(LOOKAHEAD + CPR_LAT + 1);
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -48,6 +49,7 @@ module osd_mimo_rot_upd
   localparam int unsigned ERR_W = SYM_W + 1;
   localparam int unsigned PROD_W = EPS_W + SMP_W;
   localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned GRAD_W = SUM_W + $clog2(ROT_TAPS);
   localparam int unsigned DELTA_W = RACC_W + 2;
   localparam int unsigned NEXT_W = DELTA_W + 2;
 
@@ -56,8 +58,8 @@ module osd_mimo_rot_upd
   localparam logic signed [SUM_W-1:0] EPS_HALF = SUM_W'(1) <<< (TAP_FRAC - 1);
   localparam logic signed [SUM_W-1:0] EPS_MAX = SUM_W'((1 << (EPS_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] EPS_MIN = -SUM_W'(1 << (EPS_W - 1));
-  localparam logic signed [SUM_W-1:0] DELTA_MAX = SUM_W'((1 << (DELTA_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] DELTA_MIN = -SUM_W'(1 << (DELTA_W - 1));
+  localparam logic signed [GRAD_W-1:0] DELTA_MAX = GRAD_W'((1 << (DELTA_W - 1)) - 1);
+  localparam logic signed [GRAD_W-1:0] DELTA_MIN = -GRAD_W'(1 << (DELTA_W - 1));
   localparam logic signed [NEXT_W-1:0] RACC_MAX = NEXT_W'((1 << (RACC_W - 1)) - 1);
   localparam logic signed [NEXT_W-1:0] RACC_MIN = -NEXT_W'(1 << (RACC_W - 1));
   localparam int unsigned ROUND_SHIFT = RACC_FRAC - ROT_FRAC;
@@ -84,13 +86,16 @@ module osd_mimo_rot_upd
     racc_t im;
   } cracc_t;
 
-  // Pairing buffer word, [pick][polarization]
+  // Raw input samples of the picks, [pick][gradient tap][polarization]
+  typedef osd_smp_t [1:0][ROT_TAPS-1:0][1:0] raw_pick_t;
+
+  // Pairing buffer word, outputs [pick][polarization]
   typedef struct packed {
     logic [BEAT_IDX_W-1:0]  beat_idx;
     logic                   framed;
     logic [NCO_EPOCH_W-1:0] nco_epoch;
     osd_sym_t [1:0][1:0]    out;
-    osd_smp_t [1:0][1:0]    raw;
+    raw_pick_t              raw;
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -130,18 +135,18 @@ module osd_mimo_rot_upd
   end
 
   // ---------------------------------------------------------------------------
-  // Raw samples at the centre tap of the picks
+  // Raw samples under the gradient taps of the picks
   // ---------------------------------------------------------------------------
-  osd_smp_t [1:0][    2*P-1:0] raw_smp;
-  osd_smp_t [1:0][RAW_EXT-1:0] raw_ext;
-  osd_smp_t [1:0][        1:0] raw_pick;
+  osd_smp_t  [1:0][    2*P-1:0] raw_smp;
+  osd_smp_t  [1:0][RAW_EXT-1:0] raw_ext;
+  raw_pick_t                    raw_pick;
 
   assign raw_smp[0] = tr_beat.x;
   assign raw_smp[1] = tr_beat.y;
 
   osd_mimo_hist #(
       .CFG  (CFG),
-      .DEPTH(CENTRE)
+      .DEPTH(RAW_DEPTH)
   ) u_raw_hist (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -151,21 +156,24 @@ module osd_mimo_rot_upd
       .ext    (raw_ext)
   );
 
-  // Sample 2j - C of the beat sits at raw_ext[2j]
+  // Sample 2j - C + ROT_SPAN - a of the beat, under gradient tap a, sits
+  // at raw_ext[2j + 2 ROT_SPAN - a]
   always_comb begin
     raw_pick = '0;
     for (int jj = 0; jj < HALF_P; jj++) begin
       if ((tr_beat.tag.beat_idx & PICK_MASK) == BEAT_IDX_W'(jj)) begin
-        for (int p = 0; p < 2; p++) begin
-          raw_pick[0][p] = raw_ext[p][2*jj];
-          raw_pick[1][p] = raw_ext[p][2*(jj+HALF_P)];
+        for (int a = 0; a < ROT_TAPS; a++) begin
+          for (int p = 0; p < 2; p++) begin
+            raw_pick[0][a][p] = raw_ext[p][2*jj+2*ROT_SPAN-a];
+            raw_pick[1][a][p] = raw_ext[p][2*(jj+HALF_P)+2*ROT_SPAN-a];
+          end
         end
       end
     end
   end
 
   // Carried alongside the beat to its equalized output
-  osd_smp_t [PICK_LAT:1][1:0][1:0] raw_line;
+  raw_pick_t [PICK_LAT:1] raw_line;
 
   always_ff @(posedge clk) begin
     raw_line[1] <= raw_pick;
@@ -261,9 +269,9 @@ module osd_mimo_rot_upd
   assign paired = read_valid && !ctl.clear && rd_entry.beat_idx == read_beat_idx &&
       rd_entry.framed == read_framed && rd_entry.nco_epoch == read_nco_epoch;
 
-  logic                err_valid;
-  cerr_t    [1:0][1:0] err;
-  osd_smp_t [1:0][1:0] err_raw;
+  logic                 err_valid;
+  cerr_t     [1:0][1:0] err;
+  raw_pick_t            err_raw;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,21 +311,23 @@ module osd_mimo_rot_upd
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage d + 2: back-projection products with the conjugate centre taps
+  // Stage d + 2: back-projection products with the conjugate taps
   // ---------------------------------------------------------------------------
-  // Indexed [pick][rotated polarization][output polarization][term]
-  logic                                         bprod_valid;
-  logic signed [1:0][1:0][1:0][3:0][PROD_W-1:0] bprod;
-  osd_smp_t    [1:0][1:0]                       bprod_raw;
+  // Indexed [gradient tap][pick][rotated polarization][output polarization][term]
+  logic                                                       bprod_valid;
+  logic signed [ROT_TAPS-1:0][1:0][1:0][1:0][3:0][PROD_W-1:0] bprod;
+  raw_pick_t                                                  bprod_raw;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
-      for (int q = 0; q < 2; q++) begin
-        for (int o = 0; o < 2; o++) begin
-          bprod[i][q][o][0] <= $signed(err[i][o].re) * $signed(centre[2*o+q].re);
-          bprod[i][q][o][1] <= $signed(err[i][o].im) * $signed(centre[2*o+q].im);
-          bprod[i][q][o][2] <= $signed(err[i][o].im) * $signed(centre[2*o+q].re);
-          bprod[i][q][o][3] <= $signed(err[i][o].re) * $signed(centre[2*o+q].im);
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int q = 0; q < 2; q++) begin
+          for (int o = 0; o < 2; o++) begin
+            bprod[a][i][q][o][0] <= $signed(err[i][o].re) * $signed(grad_taps[a][2*o+q].re);
+            bprod[a][i][q][o][1] <= $signed(err[i][o].im) * $signed(grad_taps[a][2*o+q].im);
+            bprod[a][i][q][o][2] <= $signed(err[i][o].im) * $signed(grad_taps[a][2*o+q].re);
+            bprod[a][i][q][o][3] <= $signed(err[i][o].re) * $signed(grad_taps[a][2*o+q].im);
+          end
         end
       end
     end
@@ -327,14 +337,16 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Stage d + 3: back-projection sums
   // ---------------------------------------------------------------------------
-  logic                                   bsum_valid;
-  logic signed [1:0][1:0][1:0][SUM_W-1:0] bsum;
-  osd_smp_t    [1:0][1:0]                 bsum_raw;
+  logic                                                 bsum_valid;
+  logic signed [ROT_TAPS-1:0][1:0][1:0][1:0][SUM_W-1:0] bsum;
+  raw_pick_t                                            bsum_raw;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
-      for (int q = 0; q < 2; q++) begin
-        bsum[i][q] <= conj_sum(bprod[i][q]);
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int q = 0; q < 2; q++) begin
+          bsum[a][i][q] <= conj_sum(bprod[a][i][q]);
+        end
       end
     end
     bsum_raw <= bprod_raw;
@@ -354,15 +366,17 @@ module osd_mimo_rot_upd
     return rounded[EPS_W-1:0];
   endfunction
 
-  logic                eps_valid;
-  ceps_t    [1:0][1:0] eps;
-  osd_smp_t [1:0][1:0] eps_raw;
+  logic                               eps_valid;
+  ceps_t     [ROT_TAPS-1:0][1:0][1:0] eps;
+  raw_pick_t                          eps_raw;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
-      for (int q = 0; q < 2; q++) begin
-        eps[i][q].re <= eps_round(bsum[i][q][0]);
-        eps[i][q].im <= eps_round(bsum[i][q][1]);
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int q = 0; q < 2; q++) begin
+          eps[a][i][q].re <= eps_round(bsum[a][i][q][0]);
+          eps[a][i][q].im <= eps_round(bsum[a][i][q][1]);
+        end
       end
     end
     eps_raw <= bsum_raw;
@@ -371,45 +385,70 @@ module osd_mimo_rot_upd
   // ---------------------------------------------------------------------------
   // Stage d + 5: gradient products with the conjugate raw samples
   // ---------------------------------------------------------------------------
-  // Indexed [rotated polarization][input polarization][pick][term]
-  logic                                         gprod_valid;
-  logic signed [1:0][1:0][1:0][3:0][PROD_W-1:0] gprod;
+  // Indexed [gradient tap][rotated polarization][input polarization][pick][term]
+  logic                                                       gprod_valid;
+  logic signed [ROT_TAPS-1:0][1:0][1:0][1:0][3:0][PROD_W-1:0] gprod;
 
   always_ff @(posedge clk) begin
-    for (int q = 0; q < 2; q++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int i = 0; i < 2; i++) begin
-          gprod[q][p][i][0] <= $signed(eps[i][q].re) * $signed(eps_raw[i][p].re);
-          gprod[q][p][i][1] <= $signed(eps[i][q].im) * $signed(eps_raw[i][p].im);
-          gprod[q][p][i][2] <= $signed(eps[i][q].im) * $signed(eps_raw[i][p].re);
-          gprod[q][p][i][3] <= $signed(eps[i][q].re) * $signed(eps_raw[i][p].im);
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int q = 0; q < 2; q++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int i = 0; i < 2; i++) begin
+            gprod[a][q][p][i][0] <= $signed(eps[a][i][q].re) * $signed(eps_raw[i][a][p].re);
+            gprod[a][q][p][i][1] <= $signed(eps[a][i][q].im) * $signed(eps_raw[i][a][p].im);
+            gprod[a][q][p][i][2] <= $signed(eps[a][i][q].im) * $signed(eps_raw[i][a][p].re);
+            gprod[a][q][p][i][3] <= $signed(eps[a][i][q].re) * $signed(eps_raw[i][a][p].im);
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage d + 6: gradient sums
+  // Stage d + 6: gradient sums of each tap
   // ---------------------------------------------------------------------------
-  logic                                   grad_valid;
-  logic signed [1:0][1:0][1:0][SUM_W-1:0] grad;
+  logic                                                 tsum_valid;
+  logic signed [ROT_TAPS-1:0][1:0][1:0][1:0][SUM_W-1:0] tsum;
 
   always_ff @(posedge clk) begin
-    for (int q = 0; q < 2; q++) begin
-      for (int p = 0; p < 2; p++) begin
-        grad[q][p] <= conj_sum(gprod[q][p]);
+    for (int a = 0; a < ROT_TAPS; a++) begin
+      for (int q = 0; q < 2; q++) begin
+        for (int p = 0; p < 2; p++) begin
+          tsum[a][q][p] <= conj_sum(gprod[a][q][p]);
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage d + 7: step shift
+  // Stage d + 7: gradient, sum over the taps
+  // ---------------------------------------------------------------------------
+  logic                                    grad_valid;
+  logic signed [1:0][1:0][1:0][GRAD_W-1:0] grad;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          logic signed [GRAD_W-1:0] total;
+          total = '0;
+          for (int a = 0; a < ROT_TAPS; a++) begin
+            total = total + GRAD_W'($signed(tsum[a][q][p][c]));
+          end
+          grad[q][p][c] <= total;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage d + 8: step shift
   // ---------------------------------------------------------------------------
   // The shifted gradient is clamped to DELTA_W bits. Any value beyond that
   // range saturates the accumulator anyway, so the clamp changes no result.
-  function automatic logic signed [DELTA_W-1:0] step_shift(input logic signed [SUM_W-1:0] value,
+  function automatic logic signed [DELTA_W-1:0] step_shift(input logic signed [GRAD_W-1:0] value,
                                                            input logic [STEP_W-1:0] shift);
-    logic signed [SUM_W-1:0] shifted;
+    logic signed [GRAD_W-1:0] shifted;
     shifted = value >>> shift;
     if (shifted > DELTA_MAX) begin
       return DELTA_MAX[DELTA_W-1:0];
@@ -441,6 +480,7 @@ module osd_mimo_rot_upd
       bsum_valid  <= 1'b0;
       eps_valid   <= 1'b0;
       gprod_valid <= 1'b0;
+      tsum_valid  <= 1'b0;
       grad_valid  <= 1'b0;
       delta_valid <= 1'b0;
     end else if (ctl.clear) begin
@@ -448,6 +488,7 @@ module osd_mimo_rot_upd
       bsum_valid  <= 1'b0;
       eps_valid   <= 1'b0;
       gprod_valid <= 1'b0;
+      tsum_valid  <= 1'b0;
       grad_valid  <= 1'b0;
       delta_valid <= 1'b0;
     end else begin
@@ -455,13 +496,14 @@ module osd_mimo_rot_upd
       bsum_valid  <= bprod_valid;
       eps_valid   <= bsum_valid;
       gprod_valid <= eps_valid;
-      grad_valid  <= gprod_valid;
+      tsum_valid  <= gprod_valid;
+      grad_valid  <= tsum_valid;
       delta_valid <= grad_valid && step_q != '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage d + 8: leak and accumulator update
+  // Stage d + 9: leak and accumulator update
   // ---------------------------------------------------------------------------
   cracc_t [1:0][1:0] acc;
   cracc_t [1:0][1:0] acc_next;
@@ -522,7 +564,7 @@ module osd_mimo_rot_upd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage d + 9: applied rotator
+  // Stage d + 10: applied rotator
   // ---------------------------------------------------------------------------
   function automatic logic signed [ROT_W-1:0] rot_round(input racc_t value);
     logic signed [RACC_W:0] rounded;
@@ -563,6 +605,11 @@ module osd_mimo_rot_upd
     else $fatal(1, "osd_mimo_rot_upd: pairing depth %0d out of range", DEPTH);
     assert (ROUND_SHIFT >= 1)
     else $fatal(1, "osd_mimo_rot_upd: accumulator narrower than the rotator");
+    assert (CENTRE >= ROT_SPAN && CENTRE + ROT_SPAN < NTAPS)
+    else $fatal(1, "osd_mimo_rot_upd: gradient taps outside the filter");
+    // the tap sum of stage d + 7 has two adder levels
+    assert (ROT_TAPS <= 4)
+    else $fatal(1, "osd_mimo_rot_upd: %0d gradient taps", ROT_TAPS);
   end
 
   // Identity from every entry to CMA until the first update
@@ -606,7 +653,7 @@ module osd_mimo_rot_upd
   ));
 
   a_update_needs_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt |-> $past(paired, 7));
+  assert property (@(posedge clk) disable iff (!rst_n) adapt |-> $past(paired, 8));
 
   // A read never meets a write of the same entry
   a_read_apart :

@@ -257,19 +257,20 @@ class mimo_rot_item #(
   osd_pkg::osd_tag_t tag;
   int                smp_re[2][2*P];
   int                smp_im[2][2*P];
-  int                raw_re[2][2];
-  int                raw_im[2][2];
+  int                raw_re[2][3][2];
+  int                raw_im[2][3][2];
 endclass
 
-// Pairing buffer entry, [pick][polarization]
+// Pairing buffer entry, outputs [pick][polarization], raw samples
+// [pick][gradient tap][polarization]
 class mimo_entry;
   longint            write;
   int                addr;
   osd_pkg::osd_tag_t tag;
   int                out_re[2][2];
   int                out_im[2][2];
-  int                raw_re[2][2];
-  int                raw_im[2][2];
+  int                raw_re[2][3][2];
+  int                raw_im[2][3][2];
 endclass
 
 // Update in flight
@@ -277,8 +278,8 @@ class mimo_job;
   longint d;
   longint err_re[2][2];
   longint err_im[2][2];
-  longint raw_re[2][2];
-  longint raw_im[2][2];
+  longint raw_re[2][3][2];
+  longint raw_im[2][3][2];
   longint grad_re[2][2];
   longint grad_im[2][2];
   longint delta_re[2][2];
@@ -298,6 +299,8 @@ class mimo_model #(
   localparam int LAT = osd_pkg::MIMO_LAT;
   localparam int ROT_LAT = 2;
   localparam int C = 2 * (NTAPS / 4);
+  localparam int T = 3;  // gradient taps C - 1 to C + 1
+  localparam int RAW = C + 1;
   localparam int L = (15 + P - 1) / P;
   localparam int Q = (L + osd_pkg::CPR_LAT + 1 <= 32) ? 32 : 64;
   localparam longint ACC_ONE = 64'sd1 <<< 20;
@@ -319,8 +322,8 @@ class mimo_model #(
   longint    acc_im       [2] [2];
   int        rot_re       [2] [2];
   int        rot_im       [2] [2];
-  int        raw_hist_re  [2] [C];
-  int        raw_hist_im  [2] [C];
+  int        raw_hist_re  [2] [RAW];
+  int        raw_hist_im  [2] [RAW];
   bit        cfg_taken;
   bit        epoch_last;
   int        step_copy;
@@ -466,9 +469,11 @@ class mimo_model #(
           for (int o = 0; o < 2; o++) begin
             job.err_re[i][o] = stim.ref_re[i][o] - entry[addr].out_re[i][o];
             job.err_im[i][o] = stim.ref_im[i][o] - entry[addr].out_im[i][o];
-            job.raw_re[i][o] = entry[addr].raw_re[i][o];
-            job.raw_im[i][o] = entry[addr].raw_im[i][o];
           end
+        end
+        foreach (job.raw_re[i, a, p]) begin
+          job.raw_re[i][a][p] = entry[addr].raw_re[i][a][p];
+          job.raw_im[i][a][p] = entry[addr].raw_im[i][a][p];
         end
         jobs.push_back(job);
         pairs++;
@@ -486,38 +491,44 @@ class mimo_model #(
       job  = jobs[n];
       keep = 1;
       if (job.d + 2 == cycle) begin
-        longint eps_re[2][2];
-        longint eps_im[2][2];
-        for (int i = 0; i < 2; i++) begin
-          for (int q = 0; q < 2; q++) begin
-            longint b_re;
-            longint b_im;
-            b_re = 0;
-            b_im = 0;
-            for (int o = 0; o < 2; o++) begin
-              longint g_re;
-              longint g_im;
-              g_re = bank_re[active][2*o+q][C];
-              g_im = bank_im[active][2*o+q][C];
-              b_re += g_re * job.err_re[i][o] + g_im * job.err_im[i][o];
-              b_im += g_re * job.err_im[i][o] - g_im * job.err_re[i][o];
+        longint eps_re[T][2][2];
+        longint eps_im[T][2][2];
+        for (int a = 0; a < T; a++) begin
+          for (int i = 0; i < 2; i++) begin
+            for (int q = 0; q < 2; q++) begin
+              longint b_re;
+              longint b_im;
+              b_re = 0;
+              b_im = 0;
+              for (int o = 0; o < 2; o++) begin
+                longint g_re;
+                longint g_im;
+                g_re = bank_re[active][2*o+q][C-1+a];
+                g_im = bank_im[active][2*o+q][C-1+a];
+                b_re += g_re * job.err_re[i][o] + g_im * job.err_im[i][o];
+                b_im += g_re * job.err_im[i][o] - g_im * job.err_re[i][o];
+              end
+              eps_re[a][i][q] = sat((b_re + 128) >>> 8, 16);
+              eps_im[a][i][q] = sat((b_im + 128) >>> 8, 16);
             end
-            eps_re[i][q] = sat((b_re + 128) >>> 8, 16);
-            eps_im[i][q] = sat((b_im + 128) >>> 8, 16);
           end
         end
         for (int q = 0; q < 2; q++) begin
           for (int p = 0; p < 2; p++) begin
             job.grad_re[q][p] = 0;
             job.grad_im[q][p] = 0;
-            for (int i = 0; i < 2; i++) begin
-              job.grad_re[q][p] += eps_re[i][q] * job.raw_re[i][p] + eps_im[i][q] * job.raw_im[i][p];
-              job.grad_im[q][p] += eps_im[i][q] * job.raw_re[i][p] - eps_re[i][q] * job.raw_im[i][p];
+            for (int a = 0; a < T; a++) begin
+              for (int i = 0; i < 2; i++) begin
+                job.grad_re[q][p] += eps_re[a][i][q] * job.raw_re[i][a][p]
+                    + eps_im[a][i][q] * job.raw_im[i][a][p];
+                job.grad_im[q][p] += eps_im[a][i][q] * job.raw_re[i][a][p]
+                    - eps_re[a][i][q] * job.raw_im[i][a][p];
+              end
             end
           end
         end
       end
-      if (job.d + 7 == cycle) begin
+      if (job.d + 8 == cycle) begin
         if (step_copy == 0) begin
           keep = 0;
         end else begin
@@ -527,7 +538,7 @@ class mimo_model #(
           end
         end
       end
-      if (job.d + 8 == cycle) begin
+      if (job.d + 9 == cycle) begin
         keep = 0;
         if (stim.state == osd_pkg::LOCK_SYNC || stim.state == osd_pkg::LOCK_TRACK) begin
           foreach (acc_re[q, p]) begin
@@ -563,8 +574,8 @@ class mimo_model #(
     accept = stim.valid;
     if (accept) begin
       rot_item_t item;
-      int        raw_ext_re[2][C+2*P];
-      int        raw_ext_im[2][C+2*P];
+      int        raw_ext_re[2][RAW+2*P];
+      int        raw_ext_im[2][RAW+2*P];
       int        jr;
       item       = new();
       item.enter = cycle + ROT_LAT;
@@ -584,24 +595,27 @@ class mimo_model #(
         end
       end
       for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < C; n++) begin
+        for (int n = 0; n < RAW; n++) begin
           raw_ext_re[p][n] = raw_hist_re[p][n];
           raw_ext_im[p][n] = raw_hist_im[p][n];
         end
         for (int i = 0; i < 2 * P; i++) begin
-          raw_ext_re[p][C+i] = stim.smp_re[p][i];
-          raw_ext_im[p][C+i] = stim.smp_im[p][i];
+          raw_ext_re[p][RAW+i] = stim.smp_re[p][i];
+          raw_ext_im[p][RAW+i] = stim.smp_im[p][i];
         end
       end
       jr = int'(stim.tag.beat_idx) % (P / 2);
+      // sample 2j - (C - 1 + a) under gradient tap a
       for (int i = 0; i < 2; i++) begin
-        for (int p = 0; p < 2; p++) begin
-          item.raw_re[i][p] = raw_ext_re[p][2*(jr+i*(P/2))];
-          item.raw_im[i][p] = raw_ext_im[p][2*(jr+i*(P/2))];
+        for (int a = 0; a < T; a++) begin
+          for (int p = 0; p < 2; p++) begin
+            item.raw_re[i][a][p] = raw_ext_re[p][RAW+2*(jr+i*(P/2))-(C-1+a)];
+            item.raw_im[i][a][p] = raw_ext_im[p][RAW+2*(jr+i*(P/2))-(C-1+a)];
+          end
         end
       end
       for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < C; n++) begin
+        for (int n = 0; n < RAW; n++) begin
           raw_hist_re[p][n] = raw_ext_re[p][2*P+n];
           raw_hist_im[p][n] = raw_ext_im[p][2*P+n];
         end
@@ -717,12 +731,12 @@ class mimo_model #(
         for (int o = 0; o < 2; o++) begin
           w.out_re[i][o] = eq_item.sym_re[o][j0+i*(P/2)];
           w.out_im[i][o] = eq_item.sym_im[o][j0+i*(P/2)];
-          w.raw_re[i][o] = entering.raw_re[i][o];
-          w.raw_im[i][o] = entering.raw_im[i][o];
           pick.out_re[i][o] = w.out_re[i][o];
           pick.out_im[i][o] = w.out_im[i][o];
         end
       end
+      w.raw_re = entering.raw_re;
+      w.raw_im = entering.raw_im;
       writes.push_back(w);
       pool.push_back(pick);
     end
@@ -871,14 +885,17 @@ module mimo_bench
     // Rotator in use
     for (int q = 0; q < 2; q++) begin
       for (int p = 0; p < 2; p++) begin
-        if (int'(u_dut.u_rot_upd.rot_q[q][p].re) != model.rot_re[q][p]
-            || int'(u_dut.u_rot_upd.rot_q[q][p].im) != model.rot_im[q][p]) begin
+        int rot_re;
+        int rot_im;
+        rot_re = int'(u_dut.u_rot_upd.rot_q[q][p].re);
+        rot_im = int'(u_dut.u_rot_upd.rot_q[q][p].im);
+        if (rot_re != model.rot_re[q][p] || rot_im != model.rot_im[q][p]) begin
           fail($sformatf(
                "R[%0d][%0d] %0d,%0d expected %0d,%0d",
                q,
                p,
-               u_dut.u_rot_upd.rot_q[q][p].re,
-               u_dut.u_rot_upd.rot_q[q][p].im,
+               rot_re,
+               rot_im,
                model.rot_re[q][p],
                model.rot_im[q][p]
                ));
