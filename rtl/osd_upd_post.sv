@@ -63,7 +63,7 @@ module osd_upd_post
   localparam int unsigned S_DIV0 = S_SUMS + 1;
   localparam int unsigned S_DC = S_TAP + NS;
   localparam int unsigned S_ROW = 3;
-  localparam int unsigned S_SPREAD = S_ROW + NS + 1;
+  localparam int unsigned S_SPREAD = S_ROW + NS + 2;
   localparam int unsigned STAGES = S_DIV0 + QBITS;
 
   typedef logic signed [TAP_W-1:0] tap12_t;
@@ -335,13 +335,14 @@ module osd_upd_post
   end
 
   // Largest tap below three quarters of the row, 4 max < 3 sum
+  cmp_t [1:0] scaled_max_q;
+  cmp_t [1:0] scaled_sum_q;
+
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < 2; r++) begin
-      cmp_t scaled_max;
-      cmp_t scaled_sum;
-      scaled_max = cmp_t'($unsigned(row_max[r])) << 2;
-      scaled_sum = cmp_t'($unsigned(row_sum[r])) + (cmp_t'($unsigned(row_sum[r])) << 1);
-      spread_q[S_SPREAD][r] <= scaled_max < scaled_sum;
+      scaled_max_q[r] <= cmp_t'($unsigned(row_max[r])) << 2;
+      scaled_sum_q[r] <= cmp_t'($unsigned(row_sum[r])) + (cmp_t'($unsigned(row_sum[r])) << 1);
+      spread_q[S_SPREAD][r] <= scaled_max_q[r] < scaled_sum_q[r];
     end
     for (int unsigned s = S_SPREAD + 1; s <= STAGES; s++) begin
       spread_q[s] <= spread_q[s-1];
@@ -437,7 +438,7 @@ module osd_upd_post
     // A row on one tap is never flagged
     a_post_spread_single :
     assert property (@(posedge clk) disable iff (!settled)
-      spread_q[S_SPREAD][r] |-> $past(RSUM_W'(row_max[r]) != row_sum[r]));
+      spread_q[S_SPREAD][r] |-> $past(RSUM_W'(row_max[r]) != row_sum[r], 2));
   end
 `endif
 

@@ -791,7 +791,9 @@ section 8.3.
      - ``MX_r`` by a compare tree and ``ES_r`` by an adder tree, both over
        four values per stage
    * - ``P0 + 3 + NS``
-     - ``3 ES_r = ES_r + 2 ES_r`` and the compare
+     - ``4 MX_r`` and ``3 ES_r = ES_r + 2 ES_r``
+   * - ``P0 + 4 + NS``
+     - the compare
    * - ``P0 + 17 + NS``
      - ``rpt[c].spread`` with ``rpt[c].slot_done``
 
