@@ -254,21 +254,16 @@ module osd_upd_post
   // ---------------------------------------------------------------------------
   // Spread flag per row
   // ---------------------------------------------------------------------------
-  function automatic int unsigned level_terms(input int unsigned terms_in,
-                                              input int unsigned level);
-    int unsigned n;
-    n = terms_in;
-    for (int unsigned l = 0; l < level; l++) begin
-      n = (n + 3) / 4;
-    end
-    return n;
-  endfunction
-
   function automatic row_t max2(input row_t a, input row_t b);
     return (a > b) ? a : b;
   endfunction
 
-  localparam int unsigned MAX_N = NTAPS + 3;
+  function automatic row_t max4(input row_t [3:0] value);
+    return max2(max2(value[0], value[1]), max2(value[2], value[3]));
+  endfunction
+
+  // Level l of the compare tree keeps 4^(NS - l) values, the unused ones zero
+  localparam int unsigned MAX_N = 4 ** NS;
 
   typedef row_t [MAX_N-1:0] max_level_t;
 
@@ -304,34 +299,33 @@ module osd_upd_post
         .sum(row_sum[r])
     );
 
-    // Compare tree, four values per stage, padding zero
-    for (genvar l = 0; l <= NS; l++) begin : g_max
-      // Padding slots and the unused slots of the last level
-      /* verilator lint_off UNUSEDSIGNAL */
-      max_level_t value;
-      /* verilator lint_on UNUSEDSIGNAL */
+    // Compare tree, four values per stage
+    // Only the first value of the last level is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    max_level_t            max_in;
+    max_level_t [NS:1]     max_q;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-      if (l == 0) begin : g_in
-        always_comb begin
-          value = '0;
-          for (int unsigned k = 0; k < NTAPS; k++) begin
-            value[k] = row_energy[k];
-          end
-        end
-      end else begin : g_cmp
-        localparam int unsigned N_OUT = level_terms(NTAPS, l);
+    always_comb begin
+      max_in = '0;
+      for (int unsigned k = 0; k < NTAPS; k++) begin
+        max_in[k] = row_energy[k];
+      end
+    end
 
-        always_ff @(posedge clk) begin
-          value <= '0;
-          for (int unsigned i = 0; i < N_OUT; i++) begin
-            value[i] <= max2(max2(g_max[l-1].value[4*i], g_max[l-1].value[4*i+1]),
-                             max2(g_max[l-1].value[4*i+2], g_max[l-1].value[4*i+3]));
-          end
+    always_ff @(posedge clk) begin
+      max_q <= '0;
+      for (int unsigned i = 0; i < MAX_N / 4; i++) begin
+        max_q[1][i] <= max4(max_in[4*i+:4]);
+      end
+      for (int unsigned l = 2; l <= NS; l++) begin
+        for (int unsigned i = 0; i < (MAX_N >> (2 * l)); i++) begin
+          max_q[l][i] <= max4(max_q[l-1][4*i+:4]);
         end
       end
     end
 
-    assign row_max[r] = g_max[NS].value[0];
+    assign row_max[r] = max_q[NS][0];
   end
 
   // Largest tap below three quarters of the row, 4 max < 3 sum
