@@ -1123,16 +1123,16 @@ The results of the runs are given below.
      - 96.9 and 99.1 percent
      - pass
    * - ``P = 2`` (``+define+TB_P=2``)
-     - 312,826
-     - -34.0 dB, -30.2 dB
-     - 97.5 and 98.8 percent
+     - 312,207
+     - -34.0 dB, -29.8 dB
+     - 97.7 and 99.0 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 96.2 and 98.5 percent
      - pass
    * - ``P = 8`` (``+define+TB_P=8``)
-     - 106,908
-     - -28.2 dB, -27.6 dB
-     - 97.7 and 99.4 percent
+     - 105,717
+     - -28.4 dB, -27.6 dB
+     - 97.8 and 99.3 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 98.2 and 100.5 percent
      - pass
