@@ -102,7 +102,7 @@ study-16qam:
 
 # Rotation of 50 krad/s before and after a DGD of T/2 and the static cases,
 # with the rotator off and at the float receiver's setting
-ROT_STUDY_ARGS ?= --hold --rot off,7/8
+ROT_STUDY_ARGS ?= --hold --rot off,7/8:0,7/12,6/10
 
 study-rot:
 	mkdir -p $(BUILD)/study

@@ -335,6 +335,115 @@ first-order loop with a delay of ``D`` updates is stable below
 ``P = 2``. A step of 4 or more is therefore needed. The leak moves ``Acc - I`` toward zero by the fraction
 ``2^-k`` per update.
 
+4.7 Loss at 50 krad/s
+---------------------
+
+The losses of the floating-point receiver with the rotator off, with the
+former gradient through tap ``C`` alone at its best setting (step 7, leak
+8) and with the gradient of section 4.4 at step 7 and leak 12 are listed
+below, measured by ``make study-rot`` (P = 8, 11 taps, one subcarrier, six
+superframes, timing loop held). Every loss is in dB against the static
+channel of the same DGD, modulation and SNR with the rotator off.
+
+.. list-table:: Rotator loss at 50 krad/s, in dB
+   :header-rows: 1
+
+   * - Channel
+     - SNR (dB)
+     - QPSK off
+     - QPSK former 7/8
+     - QPSK 7/12
+     - 16QAM off
+     - 16QAM former 7/8
+     - 16QAM 7/12
+   * - DGD 0, static
+     - 14
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.00
+     - 0.00
+     - 0.00
+   * - DGD 0, static
+     - 20
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.00
+     - 0.01
+     - 0.01
+   * - DGD T/4, static
+     - 14
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.00
+     - -0.01
+     - 0.00
+   * - DGD T/4, static
+     - 20
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.00
+     - -0.01
+     - -0.01
+   * - DGD T/2, static
+     - 14
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.00
+     - -0.05
+     - -0.02
+   * - DGD T/2, static
+     - 20
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.00
+     - -0.01
+     - -0.06
+   * - 50 krad/s before DGD T/2
+     - 14
+     - 0.12
+     - 0.13
+     - 0.30
+     - 0.22
+     - 0.21
+     - 0.64
+   * - 50 krad/s before DGD T/2
+     - 20
+     - 0.35
+     - 0.34
+     - 0.85
+     - 0.40
+     - 0.32
+     - 0.50
+   * - 50 krad/s after DGD T/2
+     - 14
+     - 0.83
+     - 0.53
+     - 0.10
+     - 2.47
+     - 1.59
+     - 0.77
+   * - 50 krad/s after DGD T/2
+     - 20
+     - 2.22
+     - 1.48
+     - 0.24
+     - 2.29
+     - 1.75
+     - 0.44
+
+With the three taps the leak can be lowered to 12 at a cost of no more than
+0.02 dB on a static channel, and the loss after the DGD falls to 0.24 dB
+(QPSK) and 0.44 dB (16QAM) at 20 dB. The same setting costs more on a
+rotation before the DGD, 0.85 dB (QPSK) and 0.50 dB (16QAM) at 20 dB
+against 0.35 and 0.40 dB with the rotator off. A stronger leak moves both
+figures back toward those of the rotator off.
+
 5 Tap banks
 ===========
 
@@ -568,7 +677,7 @@ accumulators are checked. The results are listed below.
      - 36
      - 7
      - 7,967 of 10,084
-     - 4,554
+     - 4,547
      - 0
    * - P = 2, 7 taps
      - 16,684
@@ -577,7 +686,7 @@ accumulators are checked. The results are listed below.
      - 31
      - 10
      - 7,946 of 9,359
-     - 1,689
+     - 1,680
      - 0
    * - P = 4, 21 taps
      - 15,369
@@ -586,7 +695,7 @@ accumulators are checked. The results are listed below.
      - 33
      - 8
      - 6,905 of 11,023
-     - 4,968
+     - 4,956
      - 0
 
 The assertions of section 7 were enabled in these runs.
