@@ -29,7 +29,7 @@ endif
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
-        study-dgd study-rot study-slips study-window \
+        study-dgd study-fxp study-rot study-slips study-window \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -119,6 +119,35 @@ study-window:
 # Output SNR at a DGD of 0, T/4 and T/2 with each stage made ideal, two runs at a time
 study-dgd:
 	cd dv/model && $(PYTHON) osd_qam_study.py --dgd --jobs 2 $(STUDY_ARGS)
+
+# -----------------------------------------------------------------------------
+# Acquisition steps of the chained model against the float receiver
+# -----------------------------------------------------------------------------
+# The three cases whose fixed-point penalty misses, as case:nsc:p:ntaps:
+# superframes:test. A case is checked against its test's status dump when
+# make test-top has left one in BUILD/top.
+FXP_TRACE    := $(BUILD)/fxp/osd_chain_trace
+FXP_CPP      := $(filter-out %/osd_dpi.cpp %/test_model.cpp %/osd_chain_run.cpp, \
+                $(wildcard dv/model/cpp/*.cpp))
+FXP_CASES    ?= dgd_half:2:4:7:10:corner_dgd_half \
+                rot50k_after_dgd:2:4:7:10:fxp_rot50k_after_dgd \
+                rot50k_after_16qam:4:8:11:16:fxp_rot50k_after_16qam_full
+FXP_FLOAT    ?=
+
+$(FXP_TRACE): $(FXP_CPP) $(wildcard dv/model/cpp/*.h)
+	mkdir -p $(dir $@)
+	$(CXX) -std=c++17 -O2 -Wall -o $@ $(FXP_CPP)
+
+study-fxp: $(FXP_TRACE)
+	set -o pipefail; ( rc=0; for entry in $(FXP_CASES); do \
+	  IFS=: read -r name nsc p ntaps sfs test <<< "$$entry"; \
+	  cases=$(BUILD)/fxp/cases_$${nsc}_$${p}_sf$${sfs}; \
+	  sts=$(BUILD)/top/tb_$${nsc}_$${p}_$${ntaps}_16_4/$$test.sts; \
+	  $(PYTHON) dv/tests/gen_cases.py --nsc $$nsc --p $$p --superframes $$sfs --out $$cases $$name > /dev/null && \
+	  $(PYTHON) dv/tests/fxp_timeline.py --case-dir $$cases --case $$name --nsc $$nsc --p $$p \
+	    --ntaps $$ntaps --trace $(FXP_TRACE) $$(test -f $$sts && echo --sts $$sts) \
+	    $(if $(FXP_FLOAT),--float $(FXP_FLOAT)) || rc=1; \
+	done; exit $$rc ) 2>&1 | tee $(BUILD)/fxp/timeline.log
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build

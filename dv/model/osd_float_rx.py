@@ -1287,6 +1287,7 @@ class Receiver:
                 win[2] += lane.p
                 if win[2] >= self.cfg.snr_window:
                     snr = 10 * math.log10(win[0] / max(win[1], 1e-30))
+                    ctx.setdefault("window_log", []).append((self.cycle, snr))
                     ctx["snr_win"] = None
                     if snr >= self.cfg.snr_thresh_db[self.cfg.mods[c]]:
                         self.enter(c, TRACK)

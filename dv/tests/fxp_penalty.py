@@ -10,11 +10,14 @@ superframe, for every superframe that both held wholly in TRACK.
         --nsc 2 --p 4 --ntaps 7 --sts fxp_full_mix.sts
 
 Exit status 0 when every context has at least --min-sfs compared
-superframes and none falls more than --limit dB below the model. For a
+superframes and none falls more than --limit dB below the model.
+--float NAME=VALUE ... sets fields of the model's configuration (RxCfg)
+for a study, for example --float cma_updates=128. For a
 case whose list entry is marked as a pair, the tracking penalty of
 context 1 against context 0 is printed too, on the RTL and on the model.
 """
 
+import math
 import sys
 
 import numpy as np
@@ -24,6 +27,20 @@ import osd_dumps
 from osd_dumps import DumpError
 
 LIMIT_DB = 0.3
+
+
+def float_overrides(words):
+    """RxCfg fields from NAME=VALUE words, the values as Python literals."""
+    overrides = {}
+    for word in words:
+        name, _, value = word.partition("=")
+        if not value:
+            raise DumpError(f"--float {word}: expected NAME=VALUE")
+        try:
+            overrides[name] = eval(value, {"__builtins__": {}}, {"inf": math.inf})
+        except (NameError, SyntaxError) as exc:
+            raise DumpError(f"--float {word}: {exc}") from exc
+    return overrides
 
 
 def rtl_sf_snr(beats, c, ends, p):
@@ -64,9 +81,11 @@ def pair_report(reference, other):
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("ntaps", "sts"))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
+    parser.add_argument("--float", nargs="*", default=[], dest="float_cfg", metavar="NAME=VALUE")
     args = parser.parse_args(argv)
 
     try:
+        overrides = float_overrides(args.float_cfg)
         subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
         beats = osd_dumps.read_sts(args.sts)
     except DumpError as exc:
@@ -75,11 +94,13 @@ def main(argv=None):
 
     # the model runs over the cycles the RTL saw
     last_cycle = max((b["cycle"] for b in beats), default=0)
-    rx = osd_dumps.run_float(subcarriers, args.p, args.ntaps, n_cycles=last_cycle + 1)
+    rx = osd_dumps.run_float(subcarriers, args.p, args.ntaps, n_cycles=last_cycle + 1, **overrides)
 
     failed = False
     per_ctx = []
     print(f"FXP case {args.case}, P = {args.p}, {args.ntaps} taps, limit {args.limit} dB")
+    if overrides:
+        print(f"FXP model configuration {' '.join(args.float_cfg)}")
     print(f"{'ctx':>3} {'mod':>6} {'sf':>3} {'RTL dB':>8} {'model dB':>9} {'penalty':>8}")
     for c, sc in enumerate(subcarriers):
         ends = osd_dumps.sf_end_cycles(sc, args.p)

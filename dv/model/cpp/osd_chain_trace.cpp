@@ -1,0 +1,224 @@
+// =============================================================================
+// osd_chain_trace.cpp : acquisition events of the chained model
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <deque>
+#include <sstream>
+#include <string>
+#include <vector>
+
+// The trace reads registers of the unit models that have no accessor, so
+// their private members are opened for this file alone. The models
+// themselves are linked unchanged.
+#define private public
+#include "osd_top_model.h"
+#undef private
+
+using namespace osd_model;
+
+namespace {
+
+constexpr int RESET_CYCLES = 5;
+constexpr uint32_t PAGE = 0x100;
+constexpr uint32_t CTRL = 0x00;
+constexpr uint32_t APPLY = 0x04;
+
+struct Write {
+  uint32_t addr;
+  uint32_t data;
+  long from;  // first stimulus line of the setup phase
+};
+
+bool next_beat(std::ifstream& file, int p, InBeat& beat) {
+  std::string line;
+  beat.valid = false;
+  if (!std::getline(file, line)) return false;
+  std::istringstream fields(line);
+  std::string flag;
+  fields >> flag;
+  beat.valid = flag == "1";
+  for (int pol = 0; pol < 2; pol++)
+    for (int k = 0; k < 2 * p; k++) {
+      std::string word;
+      fields >> word;
+      uint32_t v = static_cast<uint32_t>(std::stoul(word, nullptr, 16));
+      Cplx s(sext(v >> 9, 9), sext(v & 0x1ff, 9));
+      (pol == 0 ? beat.x : beat.y)[k] = s;
+    }
+  return true;
+}
+
+// last values printed per context, so that only changes are printed
+struct Seen {
+  int state = -1;
+  uint32_t foe_word = 0;
+  bool framed = false;
+  bool check_out = false;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 6) {
+    fprintf(stderr,
+            "usage: osd_chain_trace NSC P NTAPS MOD16_MASK STIM0 [STIM1 ...] [ARG ...]\n"
+            "       OFFSET=VALUE  writes a context register (page offset in hex) of every context\n"
+            "       reset=N       holds reset for the first N stimulus lines (default none)\n"
+            "       C@LINE        starts the writes of context C at stimulus line LINE\n"
+            "       lines=N       stops after N stimulus lines\n");
+    return 2;
+  }
+  const int nsc = atoi(argv[1]);
+  const int p = atoi(argv[2]);
+  const int ntaps = atoi(argv[3]);
+  const int mod16 = atoi(argv[4]);
+  if (argc < 5 + nsc) {
+    fprintf(stderr, "osd_chain_trace: %d stimulus files for %d subcarriers\n", argc - 5, nsc);
+    return 2;
+  }
+  std::vector<std::ifstream> files;
+  for (int c = 0; c < nsc; c++) {
+    files.emplace_back(argv[5 + c]);
+    if (!files.back()) {
+      fprintf(stderr, "osd_chain_trace: cannot read %s\n", argv[5 + c]);
+      return 2;
+    }
+  }
+  std::vector<Write> settings;
+  long reset_lines = 0;
+  long last_line = -1;
+  std::vector<long> start(static_cast<size_t>(nsc), 0);
+  for (int a = 5 + nsc; a < argc; a++) {
+    std::string arg = argv[a];
+    size_t eq = arg.find('=');
+    size_t at = arg.find('@');
+    if (arg.rfind("reset=", 0) == 0) {
+      reset_lines = std::stol(arg.substr(6));
+    } else if (arg.rfind("lines=", 0) == 0) {
+      last_line = std::stol(arg.substr(6));
+    } else if (at != std::string::npos && std::stoi(arg.substr(0, at)) < nsc) {
+      start[static_cast<size_t>(std::stoi(arg.substr(0, at)))] = std::stol(arg.substr(at + 1));
+    } else if (eq != std::string::npos) {
+      settings.push_back({static_cast<uint32_t>(std::stoul(arg.substr(0, eq), nullptr, 16)),
+                          static_cast<uint32_t>(std::stoul(arg.substr(eq + 1), nullptr, 0)), 0});
+    } else {
+      fprintf(stderr, "osd_chain_trace: argument %s not understood\n", argv[a]);
+      return 2;
+    }
+  }
+
+  Top top(nsc, p, ntaps, 16, 4);
+  TopIn in;
+  in.in_reset = true;
+  for (int i = 0; i < RESET_CYCLES; i++) top.step(in);
+  in.in_reset = false;
+
+  // the settings, then CTRL and APPLY, of every context
+  std::vector<Write> writes;
+  for (int c = 0; c < nsc; c++) {
+    uint32_t page = PAGE * static_cast<uint32_t>(c + 1);
+    long from = start[static_cast<size_t>(c)];
+    for (const Write& w : settings) writes.push_back({page + w.addr, w.data, from});
+    writes.push_back({page + CTRL, 1u | ((static_cast<uint32_t>(mod16) >> c & 1u) << 1), from});
+    writes.push_back({page + APPLY, 1u, from});
+  }
+
+  std::vector<Seen> seen(static_cast<size_t>(nsc));
+  size_t next = 0;
+  bool access = false;
+  bool idle = false;
+  for (long cycle = 0;; cycle++) {
+    bool any = false;
+    for (int c = 0; c < nsc; c++) any = next_beat(files[static_cast<size_t>(c)], p, in.beat[c]) || any;
+    if (!any || cycle == last_line) break;
+    in.in_reset = cycle < reset_lines;
+    in.apb = ApbIn();
+    // every write is a setup cycle, an access cycle and an idle cycle, as
+    // the testbench's APB master drives them
+    if (idle) {
+      idle = false;
+    } else if (!in.in_reset && next < writes.size() && (access || cycle >= writes[next].from)) {
+      in.apb.psel = true;
+      in.apb.pwrite = true;
+      in.apb.paddr = writes[next].addr;
+      in.apb.pwdata = writes[next].data;
+      in.apb.pstrb = 0xf;
+      in.apb.penable = access;
+      if (access) {
+        next++;
+        idle = true;
+      }
+      access = !access;
+    }
+
+    // engine reports that land in this cycle
+    std::vector<bool> report(static_cast<size_t>(nsc), false);
+    for (const auto& post : top.upd_.posts_)
+      if (post.p0 + 17 + static_cast<uint64_t>(top.upd_.ns_) == top.upd_.cycle_) report[static_cast<size_t>(post.ctx)] = true;
+    const std::vector<int> dd_before = [&] {
+      std::vector<int> v;
+      for (int c = 0; c < nsc; c++) v.push_back(static_cast<int>(top.ctx_.fsm_[c].dd));
+      return v;
+    }();
+
+    top.step(in);
+
+    for (int c = 0; c < nsc; c++) {
+      size_t i = static_cast<size_t>(c);
+      const auto& fsm = top.ctx_.fsm_[c];
+      const auto& upd = top.upd_.ctx_[c];
+      const auto& cmd = top.ctx_out_.cmd[c];
+      const DemapOut& out = top.out(c);
+      if (fsm.state != seen[i].state) {
+        printf("TRACE %ld %d state %d dd %d rde %u\n", cycle, c, fsm.state, dd_before[i], fsm.rde);
+        seen[i].state = fsm.state;
+      }
+      if (report[i]) {
+        // sampling instant of the next beat in input samples, modulo one symbol
+        const auto& tr = top.lanes_[i].tr_;
+        double instant = static_cast<double>(tr.rd_ + 1) + static_cast<double>(tr.mu_) / (1 << 21);
+        printf("TRACE %ld %d report %u %u settle %u parity %d instant %.3f taps", cycle, c, upd.report.energy,
+               upd.report.updates, fsm.u, top.lanes_[i].tr().ted_parity ? 1 : 0, instant - 2.0 * std::floor(instant / 2.0));
+        for (int row = 0; row < 2; row++)
+          for (int k = 0; k < top.upd_.n_; k++) {
+            double e = 0;
+            for (int f = 2 * row; f < 2 * row + 2; f++)
+              e += static_cast<double>(upd.h[f][k].re) * upd.h[f][k].re + static_cast<double>(upd.h[f][k].im) * upd.h[f][k].im;
+            printf(" %.3f", e / (1024.0 * 1024.0 * 1024.0 * 1024.0));
+          }
+        printf("\n");
+      }
+      if (fsm.check_out != seen[i].check_out) {
+        if (!fsm.check_out) printf("TRACE %ld %d sing_done orth %d\n", cycle, c, cmd.orth ? 1 : 0);
+        seen[i].check_out = fsm.check_out;
+      }
+      if (cmd.orth) printf("TRACE %ld %d orth\n", cycle, c);
+      if (cmd.apply_freq) printf("TRACE %ld %d freq %d\n", cycle, c, static_cast<int32_t>(cmd.freq));
+      if (cmd.shift_row) printf("TRACE %ld %d shift %u\n", cycle, c, cmd.shift_row);
+      if (fsm.framed != seen[i].framed) {
+        const auto& cpr = top.lanes_[i].cpr_;
+        printf("TRACE %ld %d framed %d swap %d quad %d %d\n", cycle, c, fsm.framed ? 1 : 0,
+               cpr.swap_ ? 1 : 0, cpr.quad_[0], cpr.quad_[1]);
+        seen[i].framed = fsm.framed;
+      }
+      if (out.sts_valid)
+        printf("TRACE %ld %d status %u %u %d %d\n", cycle, c, out.sts.sf_count, out.sts.state,
+               out.sts.framed ? 1 : 0, out.sts.snr);
+      if (out.win_done) {
+        const auto& win = top.lanes_[i].demap_.win_;
+        printf("TRACE %ld %d window %.2f pass %d\n", cycle, c, Demap::snr_db(win.ee, win.es) / 256.0,
+               out.win_pass ? 1 : 0);
+      }
+    }
+  }
+  return 0;
+}
