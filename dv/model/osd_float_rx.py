@@ -88,6 +88,7 @@ class RxCfg:
     ted_det_shift: int = 12          # windows with a small determinant are dropped
     ted_delay: int = 48              # beats to the correction, the hardware takes 46 cycles
     tr_clamp: float = 1.5e-4         # integrator clamp, samples per sample
+    tr_start: float = 1.0             # input sample of output sample 0, rd + 1 in osd_tr
     cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
@@ -233,7 +234,7 @@ class Lane:
         self.ft_pending = collections.deque()
         self.nco_epoch = 0
         self.buf = np.zeros((2, 1), dtype=complex)
-        self.pos = 1.0
+        self.pos = 1.0 + self.cfg.tr_start
         self.tr_freq = 0.0
         self.tr_int = 0.0
         self.tr_prop = 0.0
