@@ -71,7 +71,7 @@ def chain_events(binary, case_dir, case, subcarriers, p, ntaps, settings=()):
         elif kind == "window":
             ev["windows"].append((cycle, float(words[4]), int(words[6])))
         elif kind == "status":
-            ev["status"].append((cycle + STATUS_DELAY, *(int(w) for w in words[4:8])))
+            ev["status"].append((cycle + STATUS_DELAY, c, *(int(w) for w in words[4:])))
         elif kind == "shift":
             ev["shifts"] += 1
         elif kind == "orth":
@@ -239,8 +239,7 @@ def check_status(rtl, beats):
     """Status beats of the chained model against the RTL's dump, over the dump's beats."""
     ok = True
     for c, ev in enumerate(rtl):
-        dump = [(b["cycle"], b["sf_count"], b["state"], b["framed"], b["snr"])
-                for b in beats if b["ctx"] == c]
+        dump = [tuple(b[name] for name in osd_dumps.STS_FIELDS) for b in beats if b["ctx"] == c]
         chain = ev["status"][:len(dump)]
         if chain != dump:
             wrong = next((i for i, (x, y) in enumerate(zip(chain, dump)) if x != y), len(chain))
@@ -253,6 +252,16 @@ def check_status(rtl, beats):
     return ok
 
 
+def write_status(rtl, path, last_cycle):
+    """The chain's status beats up to a cycle, as the testbench's status dump."""
+    lines = sorted(beat for ev in rtl for beat in ev["status"] if beat[0] <= last_cycle)
+    with open(path, "w") as out:
+        out.write("# " + " ".join(osd_dumps.STS_FIELDS) + "\n")
+        for beat in lines:
+            out.write(" ".join(str(v) for v in beat) + "\n")
+    print(f"TIMELINE {len(lines)} status beats of the chain written to {path}")
+
+
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("ntaps",))
     # --sts, the test's status dump, checks that the chain ran as the RTL did
@@ -260,6 +269,8 @@ def main(argv=None):
     parser.add_argument("--float", nargs="*", default=[], dest="float_cfg", metavar="NAME=VALUE")
     parser.add_argument("--rtl", nargs="*", default=[], metavar="OFFSET=VALUE",
                         help="context registers written before enable, page offset in hex")
+    parser.add_argument("--write-sts", metavar="FILE",
+                        help="write the chain's status beats up to --cycles as a status dump")
     parser.add_argument("--cycles", type=int, default=None, help="cycles to run, all when not given")
     parser.add_argument("--energy", type=int, default=0,
                         help="print the error energy every N cycles from CMA entry")
@@ -274,6 +285,8 @@ def main(argv=None):
     except DumpError as exc:
         print(f"TIMELINE ERROR {exc}")
         return 2
+    if args.write_sts:
+        write_status(rtl, args.write_sts, args.cycles if args.cycles is not None else math.inf)
     flt, _ = float_events(subcarriers, args.p, args.ntaps, args.cycles, overrides)
     names = " ".join(f"{k}={v}" for k, v in overrides.items()) or "its defaults"
     print(f"TIMELINE case {args.case}, P = {args.p}, {args.ntaps} taps, float model with {names}")

@@ -210,9 +210,12 @@ int main(int argc, char** argv) {
                cpr.swap_ ? 1 : 0, cpr.quad_[0], cpr.quad_[1]);
         seen[i].framed = fsm.framed;
       }
-      if (out.sts_valid)
-        printf("TRACE %ld %d status %u %u %d %d\n", cycle, c, out.sts.sf_count, out.sts.state,
-               out.sts.framed ? 1 : 0, out.sts.snr);
+      if (out.sts_valid) {
+        const StatusRecord& r = out.sts;
+        printf("TRACE %ld %d status %u %u %d %d %d %d %u %d %u %u %u %u %u\n", cycle, c, r.sf_count, r.state,
+               r.framed ? 1 : 0, r.cut ? 1 : 0, r.hdr_miss ? 1 : 0, r.mod16 ? 1 : 0, r.hdr_matches, r.snr,
+               r.slip_count, r.slips, r.err_flags, r.lock_count, r.lol_count);
+      }
       if (out.win_done) {
         const auto& win = top.lanes_[i].demap_.win_;
         printf("TRACE %ld %d window %.2f pass %d\n", cycle, c, Demap::snr_db(win.ee, win.es) / 256.0,
