@@ -34,9 +34,6 @@ ROT_FRAC    = 20                  # fraction bits of the rotator accumulators
 FOE_POINTS  = 256
 FOE_PERIODS = 8
 HDR_SYNC_MIN = 48
-# The model settles CMA after 128 updates below threshold, not after the
-# 800 of the register reset, which reach TRACK too late for the
-# six-superframe acquisition cases.
 ALLOWANCE_CMA  = 800
 ALLOWANCE_SYNC = 400
 
@@ -64,16 +61,22 @@ class RxCfg:
     mods: tuple = ("qpsk",)           # per context
     enable_cycle: tuple = (0, 0, 0, 0)
 
-    # engine
-    mu_cma: float = 0.05
-    mu_rde: float = 0.02
-    mu_dd: float = 0.02
+    # Engine, at the register reset. osd_upd steps a tap by 2^-(s + 16) per
+    # update whatever the tap count, which is mu = NORM * R2 * 2^-(s + 6) for
+    # CMA, NORM * 10 * 2^-(s + 6) for RDE and NORM * 2^-(s + 2) for DD, with
+    # NORM the normalization at mu_taps taps (STEPS 6, 6 and 7).
+    mu_taps: int = 11
+    mu_cma: float = 22 * (90 / 128) ** 2 * 18 * 2.0 ** -12
+    mu_rde: float = 22 * (90 / 128) ** 2 * 10 * 2.0 ** -12
+    mu_dd: float = 22 * (90 / 128) ** 2 * 2.0 ** -9
     upd_delay: int = 8                # cycles from tap read to accumulate
     spike_gain: float = 4.0
-    cma_avg: float = 1.0 / 128
+    cma_avg: float = 1.0 / 64         # EN of osd_upd
+    # CMA_THRESH of 0x3600 against EN, which is 256 R2^2 times this error
     cma_thresh: dict = dataclasses.field(
-        default_factory=lambda: {"qpsk": 0.15, "16qam": 0.36})
-    cma_updates: int = 128            # CMA_UPDATES resets to 800, see ALLOWANCE_CMA
+        default_factory=lambda: {"qpsk": 0x3600 / (256 * 18.0 ** 2),
+                                 "16qam": 0x3600 / (256 * 13.2 ** 2)})
+    cma_updates: int = 800
     rde_updates: int = 200
     dd_updates: int = 200
     sing_thresh: float = 0.25
@@ -92,7 +95,8 @@ class RxCfg:
     cent_kp: float = 2.0 ** -4        # timing per report, of the centroid
     cent_ki: float = 2.0 ** -21       # increment per report, per tap of centroid
     cent_span: int = None             # taps off centre counted, None for all
-    trk_step: float = 2.0 ** -7
+    # trk_step 8 of the register reset, a loop gain of 2 |s|^2 2^-(3 + trk_step)
+    trk_step: float = 18 * 2.0 ** -11
     trk_taps: int = 3                 # symbol-spaced tracker taps, 1 or 3
     rot_step: float = 0.0             # input rotator step, 0 for off (register reset)
     rot_leak: float = 2.0 ** -12      # rotator leak toward identity per update
@@ -106,10 +110,10 @@ class RxCfg:
     slip_repair: bool = True          # look-ahead repair, else the pilot count alone
     slip_lag: int = 1                 # beats from a reference's beat to its correction
 
-    # 16QAM steps (STEPS_16QAM), None for those of QPSK
-    mu_cma_16qam: float = 0.1
+    # 16QAM steps (STEPS_16QAM 5, 7 and 9), None for those of QPSK
+    mu_cma_16qam: float = 22 * (90 / 128) ** 2 * 13.2 * 2.0 ** -11
     mu_dd_16qam: float = None
-    trk_step_16qam: float = 2.0 ** -8
+    trk_step_16qam: float = 18 * 2.0 ** -12
 
     # demapper
     gain_ref: bool = True             # 16QAM levels follow the measured gain
@@ -128,8 +132,8 @@ class RxCfg:
         default_factory=lambda: {"qpsk": 10.0, "16qam": 10.0})
     snr_window: int = 1024
     acq_window_rounds: int = 1000
-    backoff_base: int = 16
-    backoff_limit: int = 4
+    backoff_base: int = 4
+    backoff_limit: int = 6
 
     def default_table(self):
         table = []
@@ -880,7 +884,7 @@ class Engine:
         self.cfg = cfg
         self.master = np.zeros((cfg.nsc, 4, cfg.ntaps), dtype=complex)
         self.inflight = collections.deque()
-        self.norm = 2 * cfg.ntaps * (90.0 / 128.0) ** 2
+        self.norm = 2 * cfg.mu_taps * (90.0 / 128.0) ** 2
         self.err_energy = np.zeros(cfg.nsc)
         self.updates = np.zeros(cfg.nsc, dtype=np.int64)
 
