@@ -2,17 +2,18 @@
 // osd_chain_trace.cpp : acquisition events of the chained model
 // =============================================================================
 
+// Every standard header of the models is included first, so that the
+// define below reaches only the models' own classes.
 #include <algorithm>
-#include <cmath>
 #include <array>
+#include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <fstream>
+#include <deque>
 #include <map>
 #include <memory>
-#include <deque>
-#include <sstream>
 #include <string>
 #include <vector>
 
@@ -27,7 +28,6 @@ using namespace osd_model;
 
 namespace {
 
-constexpr int RESET_CYCLES = 5;
 constexpr uint32_t PAGE = 0x100;
 constexpr uint32_t CTRL = 0x00;
 constexpr uint32_t APPLY = 0x04;
@@ -38,23 +38,31 @@ struct Write {
   long from;  // first stimulus line of the setup phase
 };
 
-bool next_beat(std::ifstream& file, int p, InBeat& beat) {
-  std::string line;
+// one stimulus line: the valid flag, then 2P X and 2P Y words
+bool next_beat(FILE* file, int p, InBeat& beat) {
+  unsigned flag = 0;
   beat.valid = false;
-  if (!std::getline(file, line)) return false;
-  std::istringstream fields(line);
-  std::string flag;
-  fields >> flag;
-  beat.valid = flag == "1";
-  for (int pol = 0; pol < 2; pol++)
-    for (int k = 0; k < 2 * p; k++) {
-      std::string word;
-      fields >> word;
-      uint32_t v = static_cast<uint32_t>(std::stoul(word, nullptr, 16));
-      Cplx s(sext(v >> 9, 9), sext(v & 0x1ff, 9));
-      (pol == 0 ? beat.x : beat.y)[k] = s;
-    }
+  if (fscanf(file, "%x", &flag) != 1) return false;
+  for (int k = 0; k < 4 * p; k++) {
+    unsigned word = 0;
+    if (fscanf(file, "%x", &word) != 1) return false;
+    Cplx sample(sext(word >> 9, 9), sext(word & 0x1ff, 9));
+    (k < 2 * p ? beat.x[k] : beat.y[k - 2 * p]) = sample;
+  }
+  beat.valid = flag == 1;
   return true;
+}
+
+// the APB signals of one phase of a write
+ApbIn phase(const Write& w, bool access) {
+  ApbIn apb;
+  apb.psel = true;
+  apb.penable = access;
+  apb.pwrite = true;
+  apb.paddr = w.addr;
+  apb.pwdata = w.data;
+  apb.pstrb = 0xf;
+  return apb;
 }
 
 // last values printed per context, so that only changes are printed
@@ -72,7 +80,7 @@ int main(int argc, char** argv) {
     fprintf(stderr,
             "usage: osd_chain_trace NSC P NTAPS MOD16_MASK STIM0 [STIM1 ...] [ARG ...]\n"
             "       OFFSET=VALUE  writes a context register (page offset in hex) of every context\n"
-            "       reset=N       holds reset for the first N stimulus lines (default none)\n"
+            "       reset=N       holds reset for the first N stimulus lines (at least 1)\n"
             "       C@LINE        starts the writes of context C at stimulus line LINE\n"
             "       lines=N       stops after N stimulus lines\n");
     return 2;
@@ -85,13 +93,14 @@ int main(int argc, char** argv) {
     fprintf(stderr, "osd_chain_trace: %d stimulus files for %d subcarriers\n", argc - 5, nsc);
     return 2;
   }
-  std::vector<std::ifstream> files;
+  std::vector<FILE*> files;
   for (int c = 0; c < nsc; c++) {
-    files.emplace_back(argv[5 + c]);
-    if (!files.back()) {
-      fprintf(stderr, "osd_chain_trace: cannot read %s\n", argv[5 + c]);
+    FILE* file = fopen(argv[5 + c], "r");
+    if (file == nullptr) {
+      fprintf(stderr, "osd_chain_trace: no stimulus file %s\n", argv[5 + c]);
       return 2;
     }
+    files.push_back(file);
   }
   std::vector<Write> settings;
   long reset_lines = 0;
@@ -118,9 +127,6 @@ int main(int argc, char** argv) {
 
   Top top(nsc, p, ntaps, 16, 4);
   TopIn in;
-  in.in_reset = true;
-  for (int i = 0; i < RESET_CYCLES; i++) top.step(in);
-  in.in_reset = false;
 
   // the settings, then CTRL and APPLY, of every context
   std::vector<Write> writes;
@@ -140,19 +146,14 @@ int main(int argc, char** argv) {
     bool any = false;
     for (int c = 0; c < nsc; c++) any = next_beat(files[static_cast<size_t>(c)], p, in.beat[c]) || any;
     if (!any || cycle == last_line) break;
-    in.in_reset = cycle < reset_lines;
+    in.in_reset = cycle < std::max(reset_lines, 1L);
     in.apb = ApbIn();
     // every write is a setup cycle, an access cycle and an idle cycle, as
     // the testbench's APB master drives them
     if (idle) {
       idle = false;
     } else if (!in.in_reset && next < writes.size() && (access || cycle >= writes[next].from)) {
-      in.apb.psel = true;
-      in.apb.pwrite = true;
-      in.apb.paddr = writes[next].addr;
-      in.apb.pwdata = writes[next].data;
-      in.apb.pstrb = 0xf;
-      in.apb.penable = access;
+      in.apb = phase(writes[next], access);
       if (access) {
         next++;
         idle = true;
@@ -223,5 +224,6 @@ int main(int argc, char** argv) {
       }
     }
   }
+  for (FILE* file : files) fclose(file);
   return 0;
 }
