@@ -235,20 +235,32 @@ def energy_table(c, rtl, flt, start, every):
               f"{fmt(int(y[-1][1]) if y else None, 9)}")
 
 
+# Status fields that place the chain's run on the RTL's. The others are
+# compared and printed, but the testbench's scoreboard owns them.
+PLACING = ("cycle", "ctx", "sf_count", "state", "framed", "cut", "snr", "lock_count", "lol_count")
+
+
 def check_status(rtl, beats):
     """Status beats of the chained model against the RTL's dump, over the dump's beats."""
     ok = True
     for c, ev in enumerate(rtl):
-        dump = [tuple(b[name] for name in osd_dumps.STS_FIELDS) for b in beats if b["ctx"] == c]
-        chain = ev["status"][:len(dump)]
-        if chain != dump:
-            wrong = next((i for i, (x, y) in enumerate(zip(chain, dump)) if x != y), len(chain))
-            seen = chain[wrong] if wrong < len(chain) else None
-            print(f"TIMELINE ctx {c}: status beat {wrong} of the chain {seen} "
-                  f"is {dump[wrong]} in the RTL dump")
+        dump = [b for b in beats if b["ctx"] == c]
+        chain = [dict(zip(osd_dumps.STS_FIELDS, beat)) for beat in ev["status"][:len(dump)]]
+        if len(chain) < len(dump):
+            print(f"TIMELINE ctx {c}: the chain has {len(chain)} status beats, the RTL dump {len(dump)}")
             ok = False
+        others = set()
+        for index, (x, y) in enumerate(zip(chain, dump)):
+            wrong = [name for name in osd_dumps.STS_FIELDS if x[name] != y[name]]
+            others.update(name for name in wrong if name not in PLACING)
+            if any(name in PLACING for name in wrong):
+                print(f"TIMELINE ctx {c}: status beat {index} differs in {' '.join(wrong)}: "
+                      f"chain {x}, RTL {y}")
+                ok = False
+                break
         else:
-            print(f"TIMELINE ctx {c}: the chain's {len(dump)} status beats match the RTL dump")
+            note = f", except {' '.join(sorted(others))}" if others else ""
+            print(f"TIMELINE ctx {c}: the chain's {len(dump)} status beats match the RTL dump{note}")
     return ok
 
 
