@@ -7,12 +7,14 @@ receiver on the case files of a build and prints, per context, the cycle of
 every acquisition step on both, then the values each step ended with.
 
     python3 dv/tests/fxp_timeline.py --case-dir DIR --case dgd_half \\
-        --nsc 2 --p 4 --ntaps 7 --trace build/chain/osd_chain_trace
+        --nsc 2 --p 4 --ntaps 7 --trace build/fxp/osd_chain_trace --sts DUMP
 
-The chained model matches the RTL stream for stream in the top-level
-tests, so its cycles are those of the RTL, which runs the register reset
-values unless --rtl writes others. --float NAME=VALUE ... sets fields of
-the float model's configuration (RxCfg).
+The scoreboard compares the chained model with the RTL stream for stream in
+the top-level tests, and --sts checks that this run of the chain placed the
+stimulus and the enables as the test did, so its cycles are the RTL's. The
+chain runs the register reset values unless --rtl writes others, and
+--float NAME=VALUE ... sets fields of the float model's configuration
+(RxCfg). make study-fxp runs the three cases whose penalty misses.
 """
 
 import math
