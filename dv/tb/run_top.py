@@ -134,12 +134,22 @@ def post_check(exe, params, args, log):
     for key, flag in (("sts_dump", "--sts"), ("llr_dump", "--llr")):
         if key in opts:
             cmd += [flag, str(exe.parent / opts[key])]
+    # The floating-point model runs with the register writes of the test
+    model_cfg = []
+    if "ctx_rot" in opts:
+        rot = int(opts["ctx_rot"], 16)
+        step, leak = rot & 0x1F, (rot >> 8) & 0x1F
+        model_cfg += [f"rot_step={2.0 ** -step if step else 0.0}",
+                      f"rot_leak={2.0 ** -leak if leak else 0.0}"]
+    if "ctx_cma_updates" in opts:
+        model_cfg.append(f"cma_updates={int(opts['ctx_cma_updates'])}")
     ok = True
     with open(log, "a") as f:
         for script in opts["post"].split(","):
             f.write(f"post: {script}\n")
             f.flush()
-            rc = subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / f"{script}.py"), *cmd],
+            extra = ["--float", *model_cfg] if script == "fxp_penalty" and model_cfg else []
+            rc = subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / f"{script}.py"), *cmd, *extra],
                                 cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode
             ok = ok and rc == 0
     return ok
