@@ -548,7 +548,7 @@ the symbol-centre parity that ``osd_tr`` holds at the entry
 TRACK.
 
 At a DGD near half a symbol that parity is decided by noise, and CMA on
-the wrong parity settles with each row spread over two taps. CMA therefore
+the wrong parity can settle with a row spread over two taps. CMA therefore
 starts again once per entry on the other parity when either row's largest
 tap holds less than three quarters of the row's energy at the first report
 that finds the settle count at half of ``cma_updates`` (``osd_ctx`` unit

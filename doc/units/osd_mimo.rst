@@ -495,7 +495,7 @@ of section 6, in the cycle after it enters the butterfly. A load accepted
 in cycle ``t`` writes bank ``!active`` of cycle ``t`` at the end of that
 cycle, so it reaches only beats that enter after a later swap. A load and
 a swap accepted in one cycle take effect together for the next entering
-beat. The centre taps of section 4.3 are read from bank ``active`` without
+beat. The gradient taps of section 4.3 are read from bank ``active`` without
 regard to loads, so an update may use taps that no beat has used yet.
 
 5.2 Clear
