@@ -597,8 +597,12 @@ arrives.
 ========
 
 ``rst_n`` clears every register of the block asynchronously. Its release is
-synchronized by a two-stage synchronizer, so the logic leaves reset at the
+synchronized by two-stage synchronizers, so the logic leaves reset at the
 second rising edge of ``clk`` after ``rst_n`` rises. Call that edge R.
+``osd_regs`` has a synchronizer of its own, and the lanes and shared units
+share the other. The last stage of the ``osd_regs`` synchronizer is
+duplicated: one copy drives PREADY and gates the access phase, and the other
+resets the registers, so both copies are released at the same edge.
 
 * PREADY is low from the assertion of ``rst_n`` up to edge R. An APB access
   phase sampled at edge R + 1 or later completes with zero wait states.
@@ -608,6 +612,13 @@ second rising edge of ``clk`` after ``rst_n`` rises. Call that edge R.
 * The round counter is zero in the cycle that ends at edge R + 1.
 * After reset every context is OFF with its reset values in both register
   sets, and the slot table and caps have their defaults.
+
+When ``rst_n`` rises close to a clock edge, the two synchronizers can resolve
+on different edges, so ``osd_regs`` may leave reset one cycle before or after
+the rest of the block. PREADY then follows the release of ``osd_regs``. No
+state is lost in either order, because every context is OFF on both sides of
+the release and the first write takes effect one edge after the release of
+``osd_regs``, by which edge the rest of the block has left reset.
 
 13 Latency
 ==========

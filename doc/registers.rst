@@ -3,8 +3,9 @@
 
 The register file is an APB4 slave with 32-bit data and a 12-bit byte
 address, of which bits 1:0 are ignored. Every transfer completes in its
-first access cycle. ``pready`` is the synchronized reset itself, so it is
-low while the block is in reset and high from edge R on (section 12).
+first access cycle. ``pready`` is one copy of the last stage of the reset
+synchronizer of ``osd_regs``, so it is low while the block is in reset and
+high from edge R on (section 12).
 ``prdata`` and ``pslverr`` are decoded from ``paddr`` and the register
 contents during the access phase, because a transfer whose setup phase was
 sampled while the block was still in reset must complete at edge R + 1. A

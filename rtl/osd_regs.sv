@@ -228,6 +228,23 @@ module osd_regs
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  // rst_n has a synchronizer of its own here, away from the reset net of the
+  // rest of the block. Its last stage is doubled so that PREADY and the access
+  // gate sit on a flop with few loads.
+  logic rst_logic_n;
+  logic rst_port_n;
+
+  osd_rst_sync #(
+      .COPIES(2)
+  ) u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n({rst_port_n, rst_logic_n})
+  );
+
+  // ---------------------------------------------------------------------------
   // Access decode
   // ---------------------------------------------------------------------------
   logic                          access;
@@ -259,8 +276,8 @@ module osd_regs
   logic [   NSC-1:0]             int_pending;
   logic                          irq_q;
 
-  assign pready   = rst_n;
-  assign access   = psel & penable & rst_n;
+  assign pready   = rst_port_n;
+  assign access   = psel & penable & rst_port_n;
   assign write    = access & pwrite;
   assign page     = paddr[11:8];
   assign word     = paddr[7:2];
@@ -372,8 +389,8 @@ module osd_regs
 
   assign table_copy = table_take & table_apply_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_logic_n) begin
+    if (!rst_logic_n) begin
       glb_word      <= GLB_RESET;
       table_apply_q <= 1'b0;
       table_active  <= GLB_RESET[GLB_CAPS:GLB_SLOT_TABLE0];
@@ -427,8 +444,8 @@ module osd_regs
     assign copy[c]   = apply_q[c]
                      & (evt[c].sf_boundary | (sts[c].state == LOCK_OFF) | evt[c].wd_expired);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_logic_n) begin
+      if (!rst_logic_n) begin
         ctx_shadow[c]  <= SH_RESET;
         ctx_active[c]  <= SH_RESET;
         apply_q[c]     <= 1'b0;
@@ -522,8 +539,8 @@ module osd_regs
     assign w1c = (write_ok & ctx_page[c] & (int'(word) == CTX_INT_STATUS))
                ? (pwdata[INT_N-1:0] & byte_mask[INT_N-1:0]) : '0;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_logic_n) begin
+      if (!rst_logic_n) begin
         prev_state      <= LOCK_OFF;
         prev_buf_error  <= 1'b0;
         prev_wd_expired <= 1'b0;
@@ -547,8 +564,8 @@ module osd_regs
   assign cfg_epoch = epoch_q;
   assign reset_req = reset_req_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_logic_n) begin
+    if (!rst_logic_n) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= |int_pending;
@@ -561,18 +578,18 @@ module osd_regs
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  always_comb begin
-    if (!rst_n) begin
-      a_pready_in_reset : assert (!pready);
-    end
-  end
+  a_pready_in_reset :
+  assert property (@(negedge clk) !rst_n |-> !pready);
+
+  a_no_access_in_reset :
+  assert property (@(negedge clk) !rst_logic_n |-> !pready && !access);
 
   // Out of reset every access phase completes, so the next access needs a
   // fresh setup phase
   logic access_done_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_logic_n) begin
+    if (!rst_logic_n) begin
       access_done_q <= 1'b0;
     end else begin
       access_done_q <= psel & penable;
@@ -580,12 +597,12 @@ module osd_regs
   end
 
   a_apb_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_logic_n) psel && penable |-> $past(
       psel
   ) && !access_done_q);
 
   a_apb_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_logic_n) psel && penable |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -596,14 +613,14 @@ module osd_regs
   ));
 
   a_table_apply_clears_at_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(table_apply_q) |-> $past(table_copy));
+  assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(table_apply_q) |-> $past(table_copy));
 
   for (genvar c = 0; c < NSC; c++) begin : g_ctx_sva
     a_apply_clears_at_copy :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(apply_q[c]) |-> $past(copy[c]));
+    assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(apply_q[c]) |-> $past(copy[c]));
 
     a_reset_req_after_copy :
-    assert property (@(posedge clk) disable iff (!rst_n) reset_req_q[c] |-> $past(copy[c]));
+    assert property (@(posedge clk) disable iff (!rst_logic_n) reset_req_q[c] |-> $past(copy[c]));
   end
 `endif
 

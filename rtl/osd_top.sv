@@ -19,11 +19,7 @@ module osd_top
   input  logic [APB_DATA_W/8-1:0]                        pstrb,
   input  logic [2:0]                                     pprot,
   output logic [APB_DATA_W-1:0]                          prdata,
-  // PREADY is the released reset, which assertions also read in their
-  // disable condition, and Verilator counts that as a synchronous use.
-  /* verilator lint_off SYNCASYNCNET */
   output logic                                           pready,
-  /* verilator lint_on SYNCASYNCNET */
   output logic                                           pslverr,
 
   // Channelizer beats
@@ -252,7 +248,7 @@ module osd_top
     .CFG(CFG)
   ) u_regs (
     .clk       (clk),
-    .rst_n     (rst_sync_n),
+    .rst_n     (rst_n),
     .psel      (psel),
     .penable   (penable),
     .pwrite    (pwrite),

@@ -604,10 +604,14 @@ module tb_osd_regs;
     evt        = '0;
     sts        = '0;
     master.idle();
+    // A falling edge of rst_n, so the reset flops clear before the first clock
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
 
-    // First access after reset: setup sampled in reset, access at R + 1
+    // First access after reset: rst_n rises after edge R - 2, the setup phase
+    // is sampled at R, still in reset, and the access phase at R + 1
     apb.psel    = 1'b1;
     apb.pwrite  = 1'b0;
     apb.paddr   = 12'h000;
@@ -616,7 +620,12 @@ module tb_osd_regs;
     if (apb.pready !== 1'b0) fail("pready high in reset");
     @(posedge clk);
     #1;
-    rst_n       = 1'b1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (apb.pready !== 1'b0) fail("pready high one edge before R");
+    @(posedge clk);
+    #1;
     apb.penable = 1'b1;
     #3;
     if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0 || apb.prdata !== model.read(0)) begin
@@ -884,6 +893,12 @@ module tb_osd_regs;
             repeat (3) @(posedge clk);
             #1;
             rst_n = 1'b1;
+            @(posedge clk);
+            #1;
+            if (apb.pready !== 1'b0 || irq !== 1'b0) fail("outputs one edge before R");
+            @(posedge clk);
+            #1;
+            if (apb.pready !== 1'b1) fail("pready low after R");
           end
         join
         if (err !== 1'b0 || rdata !== model.read(0)) fail("access held over a reset");
