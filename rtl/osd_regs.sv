@@ -613,11 +613,19 @@ module osd_regs
   ));
 
   a_table_apply_clears_at_copy :
-  assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(table_apply_q) |-> $past(table_copy));
+  assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(
+      table_apply_q
+  ) |-> $past(
+      table_copy
+  ));
 
   for (genvar c = 0; c < NSC; c++) begin : g_ctx_sva
     a_apply_clears_at_copy :
-    assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(apply_q[c]) |-> $past(copy[c]));
+    assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(
+        apply_q[c]
+    ) |-> $past(
+        copy[c]
+    ));
 
     a_reset_req_after_copy :
     assert property (@(posedge clk) disable iff (!rst_logic_n) reset_req_q[c] |-> $past(copy[c]));

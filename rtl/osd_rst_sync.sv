@@ -3,15 +3,16 @@
 // =============================================================================
 
 module osd_rst_sync #(
-  parameter int unsigned STAGES = 2,
-  parameter int unsigned COPIES = 1
+    parameter int unsigned STAGES = 2,
+    parameter int unsigned COPIES = 1
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
-  output logic [COPIES-1:0] rst_sync_n
+    input  logic              clk,
+    input  logic              rst_n,
+    output logic [COPIES-1:0] rst_sync_n
 );
 
   logic [STAGES-2:0] sync_q;
+
   // The released reset is read by assertions in their disable condition,
   // which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
