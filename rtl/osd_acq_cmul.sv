@@ -12,19 +12,20 @@ module osd_acq_cmul
     input logic [7:0] exponent,
     input logic       unit,
 
-    // Data of the advance, product three advances later
-    input  cpx_t data,
-    output cpx_t product
+    // Data of the advance and its pre-add, product three advances later
+    input  cpx_t                  data,
+    input  logic signed [FFT_W:0] data_sum,
+    output cpx_t                  product
 );
 
-  cpx_t         base_q;
-  logic   [1:0] quadrant_q;
-  cpx_t         twiddle_q;
-  cprod_t       prod_q;
+  cpx_t                base_q;
+  logic          [1:0] quadrant_q;
+  twiddle_sums_t       twiddle_q;
+  cprod_t              prod_q;
 
   // Quarter-circle entry, read a cycle ahead so that only the quadrant turn
-  // sits in front of twiddle_q. It loads in every cycle because the next
-  // advance can come in the next cycle.
+  // and the twiddle pre-adds sit in front of twiddle_q. It loads in every
+  // cycle because the next advance can come in the next cycle.
   always_ff @(posedge clk) begin
     base_q     <= twiddle_base(exponent[5:0]);
     quadrant_q <= exponent[7:6];
@@ -32,8 +33,8 @@ module osd_acq_cmul
 
   always_ff @(posedge clk) begin
     if (en) begin
-      twiddle_q <= unit ? twiddle_at(8'd0) : twiddle_turn(base_q, quadrant_q);
-      prod_q    <= cmul_products(data, twiddle_q);
+      twiddle_q <= twiddle_sums(unit ? twiddle_at(8'd0) : twiddle_turn(base_q, quadrant_q));
+      prod_q    <= cmul_products(data, data_sum, twiddle_q);
       product   <= cmul_round(prod_q);
     end
   end
@@ -46,21 +47,27 @@ module osd_acq_cmul
   localparam logic signed [NORM_W-1:0] NORM_ONE = NORM_W'(1) <<< (2 * TW_FRAC);
   localparam logic signed [NORM_W-1:0] NORM_TOL = NORM_W'(1) <<< (TW_FRAC + 2);
 
+  logic signed [ FFT_W-1:0] twiddle_im;
   logic signed [NORM_W-1:0] norm_re;
   logic signed [NORM_W-1:0] norm_im;
   logic signed [NORM_W-1:0] norm;
 
-  assign norm_re = NORM_W'(twiddle_q.re) * NORM_W'(twiddle_q.re);
-  assign norm_im = NORM_W'(twiddle_q.im) * NORM_W'(twiddle_q.im);
-  assign norm    = norm_re + norm_im;
+  assign twiddle_im = twiddle_q.sum - twiddle_q.re;
+  assign norm_re    = NORM_W'(twiddle_q.re) * NORM_W'(twiddle_q.re);
+  assign norm_im    = NORM_W'(twiddle_im) * NORM_W'(twiddle_im);
+  assign norm       = norm_re + norm_im;
 
   // A loaded twiddle lies on the unit circle within its rounding, from the
   // second cycle on because the table read is not reset
   a_twiddle_norm :
   assert property (@(posedge clk) 1'b1 ##1 en |=> norm > NORM_ONE - NORM_TOL && norm < NORM_ONE + NORM_TOL);
 
+  // Both pre-adds come from one twiddle
+  a_twiddle_sums :
+  assert property (@(posedge clk) 1'b1 ##1 en |=> twiddle_q.diff == twiddle_im - twiddle_q.re);
+
   a_unit_twiddle :
-  assert property (@(posedge clk) en && unit |=> twiddle_q.re == (FFT_W'(1) <<< TW_FRAC) && twiddle_q.im == '0);
+  assert property (@(posedge clk) en && unit |=> twiddle_q.re == (FFT_W'(1) <<< TW_FRAC) && twiddle_im == '0);
 
   a_controls_known :
   assert property (@(posedge clk) !$isunknown(en) && (en -> !$isunknown(unit)));

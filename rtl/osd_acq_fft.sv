@@ -88,12 +88,22 @@ module osd_acq_fft
 
       assign row_in[0][i] = out_q;
     end else begin : g_mul
+      logic signed [FFT_W:0] data_sum_q;
+
+      // Product pre-add, loaded with data_q
+      always_ff @(posedge clk) begin
+        if (en) begin
+          data_sum_q <= data_preadd(col_out[i]);
+        end
+      end
+
       osd_acq_cmul u_cmul (
           .clk     (clk),
           .en      (en),
           .exponent(times_column(col_bin, i)),
           .unit    (1'b0),
           .data    (data_q),
+          .data_sum(data_sum_q),
           .product (row_in[0][i])
       );
     end
@@ -139,12 +149,22 @@ module osd_acq_fft
 
         assign row_in[s+1][j] = out_q;
       end else begin : g_mul
+        logic signed [FFT_W:0] data_sum_q;
+
+        // Product pre-add, loaded with data_q
+        always_ff @(posedge clk) begin
+          if (en) begin
+            data_sum_q <= data_preadd(bf);
+          end
+        end
+
         osd_acq_cmul u_cmul (
             .clk     (clk),
             .en      (en),
             .exponent(8'(EXPONENT)),
             .unit    (1'b0),
             .data    (data_q),
+            .data_sum(data_sum_q),
             .product (row_in[s+1][j])
         );
       end

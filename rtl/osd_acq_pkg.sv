@@ -35,11 +35,19 @@ package osd_acq_pkg;
     logic signed [FFT_W-1:0] im;
   } cpx_t;
 
+  // Twiddle c + jd of the three-product form, with its two pre-adds. Table
+  // entries lie within +-16384, so c + d and d - c fit in 16 bits.
   typedef struct packed {
-    logic signed [2*FFT_W-1:0] rr;
-    logic signed [2*FFT_W-1:0] ii;
-    logic signed [2*FFT_W-1:0] ri;
-    logic signed [2*FFT_W-1:0] ir;
+    logic signed [FFT_W-1:0] re;
+    logic signed [FFT_W-1:0] sum;
+    logic signed [FFT_W-1:0] diff;
+  } twiddle_sums_t;
+
+  // Products of u = a + jb with a twiddle: (a + b) c, b (c + d), a (d - c)
+  typedef struct packed {
+    logic signed [2*FFT_W:0]   common;
+    logic signed [2*FFT_W-1:0] re_term;
+    logic signed [2*FFT_W-1:0] im_term;
   } cprod_t;
 
   // ---------------------------------------------------------------------------
@@ -73,20 +81,36 @@ package osd_acq_pkg;
     return result;
   endfunction
 
-  function automatic cprod_t cmul_products(input cpx_t u, input cpx_t tw);
+  // Data pre-add of a twiddle product, registered with the data
+  function automatic logic signed [FFT_W:0] data_preadd(input cpx_t u);
+    return (FFT_W + 1)'(u.re) + (FFT_W + 1)'(u.im);
+  endfunction
+
+  function automatic twiddle_sums_t twiddle_sums(input cpx_t tw);
+    twiddle_sums_t result;
+    result.re   = tw.re;
+    result.sum  = tw.re + tw.im;
+    result.diff = tw.im - tw.re;
+    return result;
+  endfunction
+
+  // Three products in place of four. (a + b) c - b (c + d) = ac - bd and
+  // (a + b) c + a (d - c) = ad + bc hold exactly in integers, so the rounded
+  // result is that of the four-product form.
+  function automatic cprod_t cmul_products(input cpx_t u, input logic signed [FFT_W:0] u_sum,
+                                           input twiddle_sums_t tw);
     cprod_t result;
-    result.rr = u.re * tw.re;
-    result.ii = u.im * tw.im;
-    result.ri = u.re * tw.im;
-    result.ir = u.im * tw.re;
+    result.common  = u_sum * tw.re;
+    result.re_term = u.im * tw.sum;
+    result.im_term = u.re * tw.diff;
     return result;
   endfunction
 
   function automatic cpx_t cmul_round(input cprod_t p);
     localparam logic signed [39:0] HALF_LSB = 40'sd1 <<< (TW_FRAC - 1);
     cpx_t result;
-    result.re = sat16((40'(p.rr) - 40'(p.ii) + HALF_LSB) >>> TW_FRAC);
-    result.im = sat16((40'(p.ri) + 40'(p.ir) + HALF_LSB) >>> TW_FRAC);
+    result.re = sat16((40'(p.common) - 40'(p.re_term) + HALF_LSB) >>> TW_FRAC);
+    result.im = sat16((40'(p.common) + 40'(p.im_term) + HALF_LSB) >>> TW_FRAC);
     return result;
   endfunction
 
