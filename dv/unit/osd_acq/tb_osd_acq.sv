@@ -550,6 +550,46 @@ acq_model model;
     errors += mismatches;
   endtask
 
+  // Three-product twiddle product against the document's four-product form,
+  // at every table entry with full-scale and random data
+  task automatic test_cmul();
+    localparam int CORNERS[8] = '{-32768, -32767, -1, 0, 1, 2, 32766, 32767};
+    int mismatches;
+    $display("[%0d] twiddle products", cycle);
+    mismatches = 0;
+    for (int e = 0; e < 256; e++) begin
+      osd_acq_pkg::cpx_t tw;
+      tw = osd_acq_pkg::twiddle_at(8'(e));
+      for (int n = 0; n < 64 + 2000; n++) begin
+        osd_acq_pkg::cpx_t u;
+        osd_acq_pkg::cpx_t got;
+        longint            want_re;
+        longint            want_im;
+        if (n < 64) begin
+          u.re = 16'(CORNERS[n/8]);
+          u.im = 16'(CORNERS[n%8]);
+        end else begin
+          u = $urandom;
+        end
+        want_re = model.sat16((longint'(u.re) * tw.re - longint'(u.im) * tw.im + 8192) >>> 14);
+        want_im = model.sat16((longint'(u.re) * tw.im + longint'(u.im) * tw.re + 8192) >>> 14);
+        got = osd_acq_pkg::cmul_round(
+            osd_acq_pkg::cmul_products(
+                u, osd_acq_pkg::data_preadd(u), osd_acq_pkg::twiddle_sums(tw))
+        );
+        if (longint'(got.re) != want_re || longint'(got.im) != want_im) begin
+          if (mismatches < 10) begin
+            $display(
+                "ERROR: product of (%0d, %0d) and twiddle %0d is (%0d, %0d), expected (%0d, %0d)",
+                u.re, u.im, e, got.re, got.im, want_re, want_im);
+          end
+          mismatches++;
+        end
+      end
+    end
+    errors += mismatches;
+  endtask
+
   task automatic test_sing();
     $display("[%0d] singularity check", cycle);
     glb_cfg.sing_thresh = 16'd6554;
@@ -621,6 +661,7 @@ acq_model model;
     rst_n = 1'b1;
 
     test_twiddle();
+    test_cmul();
     test_header();
     test_sing();
     test_foe();
