@@ -8,7 +8,11 @@ module osd_top
   parameter osd_cfg_t CFG = OSD_CFG_DEFAULT
 ) (
   input  logic                                           clk,
+  // Reset assertions sample rst_n on the falling edge of clk, and Verilator
+  // counts that as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                           rst_n,
+  /* verilator lint_on SYNCASYNCNET */
 
   // APB4 slave
   input  logic                                           psel,
