@@ -12,16 +12,18 @@ module osd_acq_cmul
     input logic [7:0] exponent,
     input logic       unit,
 
-    // Data of the advance and its pre-add, product three advances later
-    input  cpx_t                  data,
-    input  logic signed [FFT_W:0] data_sum,
-    output cpx_t                  product
+    // Data of the advance, product three advances later. data_next is what
+    // data loads at an advance, so its pre-add is registered here alongside.
+    input  cpx_t data_next,
+    input  cpx_t data,
+    output cpx_t product
 );
 
-  cpx_t                base_q;
-  logic          [1:0] quadrant_q;
-  twiddle_sums_t       twiddle_q;
-  cprod_t              prod_q;
+  cpx_t                    base_q;
+  logic          [    1:0] quadrant_q;
+  twiddle_sums_t           twiddle_q;
+  logic signed   [FFT_W:0] data_sum_q;
+  cprod_t                  prod_q;
 
   // Quarter-circle entry, read a cycle ahead so that only the quadrant turn
   // and the twiddle pre-adds sit in front of twiddle_q. It loads in every
@@ -33,9 +35,10 @@ module osd_acq_cmul
 
   always_ff @(posedge clk) begin
     if (en) begin
-      twiddle_q <= twiddle_sums(unit ? twiddle_at(8'd0) : twiddle_turn(base_q, quadrant_q));
-      prod_q    <= cmul_products(data, data_sum, twiddle_q);
-      product   <= cmul_round(prod_q);
+      twiddle_q  <= twiddle_sums(unit ? twiddle_at(8'd0) : twiddle_turn(base_q, quadrant_q));
+      data_sum_q <= data_preadd(data_next);
+      prod_q     <= cmul_products(data, data_sum_q, twiddle_q);
+      product    <= cmul_round(prod_q);
     end
   end
 
@@ -62,7 +65,10 @@ module osd_acq_cmul
   a_twiddle_norm :
   assert property (@(posedge clk) 1'b1 ##1 en |=> norm > NORM_ONE - NORM_TOL && norm < NORM_ONE + NORM_TOL);
 
-  // Both pre-adds come from one twiddle
+  a_data_sum :
+  assert property (@(posedge clk) en |=> data_sum_q == data_preadd(data));
+
+  // Both twiddle pre-adds come from one twiddle
   a_twiddle_sums :
   assert property (@(posedge clk) 1'b1 ##1 en |=> twiddle_q.diff == twiddle_im - twiddle_q.re);
 

@@ -88,23 +88,14 @@ module osd_acq_fft
 
       assign row_in[0][i] = out_q;
     end else begin : g_mul
-      logic signed [FFT_W:0] data_sum_q;
-
-      // Product pre-add, loaded with data_q
-      always_ff @(posedge clk) begin
-        if (en) begin
-          data_sum_q <= data_preadd(col_out[i]);
-        end
-      end
-
       osd_acq_cmul u_cmul (
-          .clk     (clk),
-          .en      (en),
-          .exponent(times_column(col_bin, i)),
-          .unit    (1'b0),
-          .data    (data_q),
-          .data_sum(data_sum_q),
-          .product (row_in[0][i])
+          .clk      (clk),
+          .en       (en),
+          .exponent (times_column(col_bin, i)),
+          .unit     (1'b0),
+          .data_next(col_out[i]),
+          .data     (data_q),
+          .product  (row_in[0][i])
       );
     end
   end
@@ -149,23 +140,14 @@ module osd_acq_fft
 
         assign row_in[s+1][j] = out_q;
       end else begin : g_mul
-        logic signed [FFT_W:0] data_sum_q;
-
-        // Product pre-add, loaded with data_q
-        always_ff @(posedge clk) begin
-          if (en) begin
-            data_sum_q <= data_preadd(bf);
-          end
-        end
-
         osd_acq_cmul u_cmul (
-            .clk     (clk),
-            .en      (en),
-            .exponent(8'(EXPONENT)),
-            .unit    (1'b0),
-            .data    (data_q),
-            .data_sum(data_sum_q),
-            .product (row_in[s+1][j])
+            .clk      (clk),
+            .en       (en),
+            .exponent (8'(EXPONENT)),
+            .unit     (1'b0),
+            .data_next(bf),
+            .data     (data_q),
+            .product  (row_in[s+1][j])
         );
       end
     end

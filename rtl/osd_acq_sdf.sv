@@ -107,23 +107,14 @@ module osd_acq_sdf
         end
       end
     end else begin : g_mul
-      logic signed [FFT_W:0] data_sum_q;
-
-      // Product pre-add, loaded with data_q
-      always_ff @(posedge clk) begin
-        if (en) begin
-          data_sum_q <= data_preadd(to_next);
-        end
-      end
-
       osd_acq_cmul u_cmul (
-          .clk     (clk),
-          .en      (en),
-          .exponent(exponent),
-          .unit    (second),
-          .data    (data_q),
-          .data_sum(data_sum_q),
-          .product (out_q)
+          .clk      (clk),
+          .en       (en),
+          .exponent (exponent),
+          .unit     (second),
+          .data_next(to_next),
+          .data     (data_q),
+          .product  (out_q)
       );
     end
 

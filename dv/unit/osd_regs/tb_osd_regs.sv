@@ -376,6 +376,20 @@ module tb_osd_regs;
   end
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  // Raise rst_n a cycle after an edge and return just after edge R, checking
+  // that the outputs stay in reset one edge before it
+  task automatic release_reset();
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (apb.pready !== 1'b0 || irq !== 1'b0) fail("outputs one edge before R");
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   apb_master   master;
@@ -620,12 +634,7 @@ module tb_osd_regs;
     if (apb.pready !== 1'b0) fail("pready high in reset");
     @(posedge clk);
     #1;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #1;
-    if (apb.pready !== 1'b0) fail("pready high one edge before R");
-    @(posedge clk);
-    #1;
+    release_reset();
     apb.penable = 1'b1;
     #3;
     if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0 || apb.prdata !== model.read(0)) begin
@@ -892,12 +901,7 @@ module tb_osd_regs;
             if (apb.pready !== 1'b0 || irq !== 1'b0 || cfg_epoch !== '0) fail("outputs in reset");
             repeat (3) @(posedge clk);
             #1;
-            rst_n = 1'b1;
-            @(posedge clk);
-            #1;
-            if (apb.pready !== 1'b0 || irq !== 1'b0) fail("outputs one edge before R");
-            @(posedge clk);
-            #1;
+            release_reset();
             if (apb.pready !== 1'b1) fail("pready low after R");
           end
         join
