@@ -22,19 +22,29 @@ module osd_rst_sync #(
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
-  // Assert asynchronously, release on the STAGES-th rising edge. Every copy
-  // of the last stage samples the same earlier stage, so all copies release
-  // on one edge and each copy can drive a reset net of its own.
+  // Assert asynchronously, release on the STAGES-th rising edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_q <= '0;
-      last_q <= '0;
     end else begin
       sync_q[0] <= 1'b1;
       for (int s = 1; s < STAGES - 1; s++) begin
         sync_q[s] <= sync_q[s-1];
       end
-      last_q <= {COPIES{sync_q[STAGES-2]}};
+    end
+  end
+
+  // Every copy of the last stage samples the same earlier stage, so all
+  // copies release on one edge and each can drive a reset net of its own.
+  // The copies carry keep because synthesis merges identical flops.
+  for (genvar k = 0; k < COPIES; k++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_q[k] <= 1'b0;
+      end else begin
+        last_q[k] <= sync_q[STAGES-2];
+      end
     end
   end
 
