@@ -601,8 +601,8 @@ synchronized by two-stage synchronizers, so the logic leaves reset at the
 second rising edge of ``clk`` after ``rst_n`` rises. Call that edge R.
 ``osd_regs`` has a synchronizer of its own, and the lanes and shared units
 share the other. The last stage of the ``osd_regs`` synchronizer is
-duplicated: one copy drives PREADY and gates the access phase, and the other
-resets the registers, so both copies are released at the same edge.
+duplicated. One copy drives PREADY and gates the access phase, and the other
+resets the registers, so both are released at the same edge.
 
 * PREADY is low from the assertion of ``rst_n`` up to edge R. An APB access
   phase sampled at edge R + 1 or later completes with zero wait states.
