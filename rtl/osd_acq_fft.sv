@@ -89,12 +89,13 @@ module osd_acq_fft
       assign row_in[0][i] = out_q;
     end else begin : g_mul
       osd_acq_cmul u_cmul (
-          .clk     (clk),
-          .en      (en),
-          .exponent(times_column(col_bin, i)),
-          .unit    (1'b0),
-          .data    (data_q),
-          .product (row_in[0][i])
+          .clk      (clk),
+          .en       (en),
+          .exponent (times_column(col_bin, i)),
+          .unit     (1'b0),
+          .data_next(col_out[i]),
+          .data     (data_q),
+          .product  (row_in[0][i])
       );
     end
   end
@@ -140,12 +141,13 @@ module osd_acq_fft
         assign row_in[s+1][j] = out_q;
       end else begin : g_mul
         osd_acq_cmul u_cmul (
-            .clk     (clk),
-            .en      (en),
-            .exponent(8'(EXPONENT)),
-            .unit    (1'b0),
-            .data    (data_q),
-            .product (row_in[s+1][j])
+            .clk      (clk),
+            .en       (en),
+            .exponent (8'(EXPONENT)),
+            .unit     (1'b0),
+            .data_next(bf),
+            .data     (data_q),
+            .product  (row_in[s+1][j])
         );
       end
     end

@@ -108,12 +108,13 @@ module osd_acq_sdf
       end
     end else begin : g_mul
       osd_acq_cmul u_cmul (
-          .clk     (clk),
-          .en      (en),
-          .exponent(exponent),
-          .unit    (second),
-          .data    (data_q),
-          .product (out_q)
+          .clk      (clk),
+          .en       (en),
+          .exponent (exponent),
+          .unit     (second),
+          .data_next(to_next),
+          .data     (data_q),
+          .product  (out_q)
       );
     end
 

@@ -376,6 +376,20 @@ module tb_osd_regs;
   end
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  // Raise rst_n a cycle after an edge and return just after edge R, checking
+  // that the outputs stay in reset one edge before it
+  task automatic release_reset();
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (apb.pready !== 1'b0 || irq !== 1'b0) fail("outputs one edge before R");
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   apb_master   master;
@@ -604,10 +618,14 @@ module tb_osd_regs;
     evt        = '0;
     sts        = '0;
     master.idle();
+    // A falling edge of rst_n, so the reset flops clear before the first clock
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
 
-    // First access after reset: setup sampled in reset, access at R + 1
+    // First access after reset: rst_n rises after edge R - 2, the setup phase
+    // is sampled at R, still in reset, and the access phase at R + 1
     apb.psel    = 1'b1;
     apb.pwrite  = 1'b0;
     apb.paddr   = 12'h000;
@@ -616,7 +634,7 @@ module tb_osd_regs;
     if (apb.pready !== 1'b0) fail("pready high in reset");
     @(posedge clk);
     #1;
-    rst_n       = 1'b1;
+    release_reset();
     apb.penable = 1'b1;
     #3;
     if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0 || apb.prdata !== model.read(0)) begin
@@ -883,7 +901,8 @@ module tb_osd_regs;
             if (apb.pready !== 1'b0 || irq !== 1'b0 || cfg_epoch !== '0) fail("outputs in reset");
             repeat (3) @(posedge clk);
             #1;
-            rst_n = 1'b1;
+            release_reset();
+            if (apb.pready !== 1'b1) fail("pready low after R");
           end
         join
         if (err !== 1'b0 || rdata !== model.read(0)) fail("access held over a reset");
