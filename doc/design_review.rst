@@ -601,3 +601,93 @@ document, section 12).
        unwrapped phase against the reference phase. Otherwise the counted
        rule applies.
      - ``unit-osd_cpr`` (two-slip, pi-down and pi-up cases)
+
+7 Review of the parity restart and the rotator gradient
+========================================================
+
+Two changes were added to the plan for a DGD of T/2. CMA restarts once on
+the other sample parity when a row of the taps is spread halfway to the
+settle count, because the clock tone cannot tell the parities apart at
+that DGD. The input rotator takes its gradient through the taps ``C - 1``
+to ``C + 1`` instead of the centre tap alone, because it did not follow 50
+krad/s after the DGD. Both were reviewed from the unit documents before
+the RTL was changed, with the cases below worked on the floating-point
+receiver. The reviewer found the widths and stages of the spread flag and
+of the new gradient sound, found no false restart at DGD 0 on six seeds,
+and found the precedence of the restart against the singularity check,
+the expiry and the clear sound. The last row comes from comparing the
+floating-point receiver with the fixed-point chain on the DGD cases.
+
+.. list-table:: Findings of the parity restart and rotator gradient review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - A restart discards every update made before the check, at least 400
+       at a settle count of 800. A lone QPSK subcarrier at 14 dB, DGD T/2
+       and 45 degrees reached TRACK at 35,328 symbols against 27,336
+       without the restart, and three of six restarted 16QAM seeds took
+       35,336 to 43,376 symbols.
+     - serious
+     - ``CMA_UPDATES`` resets to 128, the floating-point receiver's value,
+       so a restart discards at most 64 updates. At 128 the restarted
+       16QAM seeds reach TRACK after 27,328 to 27,656 symbols. The restart
+       is kept for QPSK, because on the RTL it shortened acquisition on
+       ``dgd_half_psp22`` subcarrier 0. The lone acquisitions of the DGD
+       matrix were not run on the default build (known issues).
+     - ``acq_dgd_*``, ``dgd_half_psp0``, ``dgd_half_psp22``,
+       ``dgd_half_psp45``, ``test-py``
+   * - 54
+     - Reports of slots served before the ``init`` command executes still
+       count toward the settle count, so with ``cma_updates`` of 32 the
+       singularity check read taps of the old parity and FOE began after
+       about 13 updates on the new one. The same holds after any entry to
+       CMA when half the settle count is 16 or less.
+     - minor
+     - None. At most the reports of slots already served are counted, a
+       small part of the 128 updates of the register reset (known issues).
+     - ``unit-osd_ctx``
+   * - 55
+     - The interface specification said that CMA on the wrong parity
+       settles with each row spread over two taps, but at 0 and 22.5
+       degrees the rows end one symbol apart instead.
+     - minor
+     - The text says that a row can be spread. The check does not catch
+       those two angles (known issues).
+     - document only
+   * - 56
+     - The three-tap gradient at the former setting (step 7, leak 8) left
+       1.34 and 1.73 dB after the DGD at 20 dB, and stronger steps cost
+       the rotation before the DGD up to 1.3 dB.
+     - serious
+     - With three taps the leak can fall to 12 at no more than 0.02 dB on
+       a static channel, which leaves 0.24 and 0.44 dB after the DGD. The
+       same setting costs 0.85 and 0.50 dB before the DGD, against 0.35
+       and 0.40 dB with the rotator off, so the register reset leaves the
+       rotator off (known issues).
+     - ``make study-rot``, ``unit-osd_mimo``, ``model_mimo``,
+       ``fxp_rot50k_after_dgd_rot``, ``fxp_rot50k_before_dgd_rot``
+   * - 57
+     - In five of the twelve cases of the DGD matrix the row shift leaves
+       row Y on tap ``C + 2``, where 4 to 17 % of its energy falls in the
+       three gradient taps, so the Y output barely reaches ``R``.
+     - moderate
+     - None. Taps centred on each row's peak need the peak from
+       ``osd_upd`` and 288 multipliers instead of 192 (known issues).
+     - none
+   * - 58
+     - The floating-point receiver took its first output sample at input
+       sample 0 where ``osd_tr`` takes input sample 1, settled CMA after
+       128 updates against 800, and scaled its engine steps by the tap
+       count, which ``osd_upd`` does not. On the DGD cases the RTL reached
+       TRACK two to four superframes after it, which the fixed-point
+       penalty counted as loss.
+     - serious
+     - The receiver starts on input sample 1 and runs the register reset
+       values, and the settle count resets to 128 on both.
+     - ``make study-fxp``, ``fxp_rot50k_after_dgd``, ``corner_dgd_half``
