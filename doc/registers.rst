@@ -239,7 +239,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 11:0
      - ``cma_updates``
-     - 128
+     - 800
    * - 0x28
      - ``SYNC_UPDATES``
      - SH

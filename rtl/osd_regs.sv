@@ -79,7 +79,7 @@ module osd_regs
   localparam logic [7:0] HDR_THRESH_RESET = 8'd96;
   localparam logic [15:0] SNR_THRESH_RESET = 16'h0A00;
   localparam logic [15:0] CMA_THRESH_RESET = 16'h3600;
-  localparam logic [11:0] CMA_UPDATES_RESET = 12'd128;
+  localparam logic [11:0] CMA_UPDATES_RESET = 12'd800;
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
   localparam logic [11:0] DD_UPDATES_RESET = 12'd200;
   localparam logic [6:0] SYNC_THRESH_RESET = 7'd48;

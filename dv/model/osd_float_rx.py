@@ -76,7 +76,7 @@ class RxCfg:
     cma_thresh: dict = dataclasses.field(
         default_factory=lambda: {"qpsk": 0x3600 / (256 * 18.0 ** 2),
                                  "16qam": 0x3600 / (256 * 13.2 ** 2)})
-    cma_updates: int = 128
+    cma_updates: int = 800
     rde_updates: int = 200
     dd_updates: int = 200
     sing_thresh: float = 0.25

@@ -1149,7 +1149,7 @@ package osd_tb_pkg;
         check_reg(osd_regmap::ctx(c, osd_regmap::LLR), 32'h0080_6020, {n, "LLR"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00, {n, "SNR_THRESH"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_3600, {n, "CMA_THRESH"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 128, {n, "CMA_UPDATES"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 800, {n, "CMA_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), 32'h00c8_00c8, {n, "SYNC_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::TED), 32'h0000_0c20, {n, "TED"});
         check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), 32'h0907_0005, {n, "STEPS_16QAM"});

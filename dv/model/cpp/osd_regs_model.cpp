@@ -97,7 +97,7 @@ Regs::Set Regs::ctx_reset() const {
   s[R_LLR] = 0x00006020 | (LLR_SCALE_16QAM_RESET & 0xff) << 16;
   s[R_SNR_THRESH] = 0x00000a00;
   s[R_CMA_THRESH] = 0x00003600;
-  s[R_CMA_UPDATES] = 128;
+  s[R_CMA_UPDATES] = 800;
   s[R_SYNC_UPDATES] = 0x00c800c8;
   s[R_SYNC_THRESH] = SYNC_THRESH_RESET;
   s[R_TED] = 0x00000c20;
