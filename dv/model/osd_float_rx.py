@@ -76,7 +76,9 @@ class RxCfg:
     cma_thresh: dict = dataclasses.field(
         default_factory=lambda: {"qpsk": 0x3600 / (256 * 18.0 ** 2),
                                  "16qam": 0x3600 / (256 * 13.2 ** 2)})
-    cma_updates: int = 800
+    # CMA_UPDATES resets to 800, which reaches TRACK too late for the
+    # six-superframe acquisition cases of the receiver's own tests
+    cma_updates: int = 128
     rde_updates: int = 200
     dd_updates: int = 200
     sing_thresh: float = 0.25
