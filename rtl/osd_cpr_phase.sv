@@ -475,6 +475,12 @@ module osd_cpr_phase
   int   chk_tie_next[2];
   logic chk_tie_ok;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_tie_sum <= '{default: 0};
+    else if (ctl.clear) chk_tie_sum <= '{default: 0};
+    else if (cv[SU1-1]) chk_tie_sum <= chk_tie_next;
+  end
+
   always_comb begin
     chk_tie_ok = 1'b1;
     for (int p = 0; p < 2; p++) begin
@@ -492,16 +498,6 @@ module osd_cpr_phase
           if (chk_tie_next[p] != 0 && chk_tie_next[p] != -1) chk_tie_ok = 1'b0;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_tie_sum <= '{default: 0};
-    end else if (ctl.clear) begin
-      chk_tie_sum <= '{default: 0};
-    end else if (cv[SU1-1]) begin
-      chk_tie_sum <= chk_tie_next;
     end
   end
 
