@@ -615,8 +615,9 @@ the RTL was changed, with the cases below worked on the floating-point
 receiver. The reviewer found the widths and stages of the spread flag and
 of the new gradient sound, found no false restart at DGD 0 on six seeds,
 and found the precedence of the restart against the singularity check,
-the expiry and the clear sound. The last row comes from comparing the
-floating-point receiver with the fixed-point chain on the DGD cases.
+the expiry and the clear sound. The last two rows come from comparing the
+floating-point receiver with the fixed-point chain on the DGD cases and
+the RTL's slips with the receiver's.
 
 .. list-table:: Findings of the parity restart and rotator gradient review
    :header-rows: 1
@@ -634,12 +635,12 @@ floating-point receiver with the fixed-point chain on the DGD cases.
        without the restart, and three of six restarted 16QAM seeds took
        35,336 to 43,376 symbols.
      - serious
-     - ``CMA_UPDATES`` resets to 128, the floating-point receiver's value,
-       so a restart discards at most 64 updates. At 128 the restarted
-       16QAM seeds reach TRACK after 27,328 to 27,656 symbols. The restart
-       is kept for QPSK, because on the RTL it shortened acquisition on
-       ``dgd_half_psp22`` subcarrier 0. The lone acquisitions of the DGD
-       matrix were not run on the default build (known issues).
+     - None in this revision. A settle count of 128 makes a restart
+       cheap and the restarted 16QAM seeds reach TRACK after 27,328 to
+       27,656 symbols, but at 128 the RTL misses the lone target on
+       ``acq_dgd_psp22_c1``, so ``CMA_UPDATES`` keeps its reset of 800.
+       On the RTL at 800 the restart shortened acquisition on
+       ``dgd_half_psp22`` subcarrier 0 (known issues).
      - ``acq_dgd_*``, ``dgd_half_psp0``, ``dgd_half_psp22``,
        ``dgd_half_psp45``, ``test-py``
    * - 54
@@ -689,5 +690,17 @@ floating-point receiver with the fixed-point chain on the DGD cases.
        penalty counted as loss.
      - serious
      - The receiver starts on input sample 1 and runs the register reset
-       values, and the settle count resets to 128 on both.
+       steps, and the fixed-point penalty runs it at the test's settle
+       count (known issues).
      - ``make study-fxp``, ``fxp_rot50k_after_dgd``, ``corner_dgd_half``
+   * - 59
+     - The unwrapper took every raw step of exactly pi/4 as -pi/4, which
+       the floating-point receiver alternates. An excursion of the
+       estimate to the far side of its range and back then lost a quarter
+       turn, and the RTL made 59 corrections where the same lanes with
+       alternating ties made 34.
+     - serious
+     - Ties alternate in sign per polarization, the first one down, and
+       the flag clears with the unwrapper.
+     - ``unit-osd_cpr`` (ties of both signs), ``model_cpr``,
+       ``ber_16qam_full``

@@ -343,8 +343,8 @@ as the two operand widths in bits.
    * - ``osd_acq``
      - fourth power of P samples, 256-point FFT at P samples per cycle,
        periodogram power, header correlation by counts (no products)
-     - 132 of 16 x 16 in the 33 FFT complex products (four-product form),
-       48 for the fourth power (24 of 12 x 12, 24 of 16 x 16), 16
+     - 99 in the 33 FFT complex products since the run (three-product
+       form, 66 of 16 x 16, 33 of 17 x 16), 48 for the fourth power (24 of 12 x 12, 24 of 16 x 16), 16
        periodogram squares, 2 threshold products, 84 in the singularity
        check (64 of 7 x 7), and 4 constant products removed since the run
      - periodogram of 256 bins, 32 words of 248 bits (7,936 bits)
@@ -382,18 +382,14 @@ for the owner of the unit to decide.
      - The derotation and output products use the four-product form of a
        complex product, where the rest of the design uses three.
      - 80 products of 12 x 12 per lane, 20 of them avoidable
-   * - ``osd_acq``
-     - The FFT complex products use the four-product form. The three-product
-       form needs the data pre-add registered one stage earlier.
-     - 132 products of 16 x 16, 33 of them avoidable
    * - ``osd_tr``
      - The NCO holds 32 copies of the 256-entry sine table as logic, two
        lookups per sample.
      - part of ``osd_tr_nco`` (141,885 cells per lane)
 
 The test-phase constants of ``osd_cpr``, the derotator of ``osd_tr``, the
-window RAM depth of ``osd_upd`` and the constant tap-offset products of
-``osd_upd`` were listed here before and have been changed. The phase search
+window RAM depth of ``osd_upd``, the constant tap-offset products of
+``osd_upd`` and the FFT products of ``osd_acq`` were listed here before and have been changed. The phase search
 metric alone went from 17,949 cells (2,302 um2, 1,468 flops, +1,358.7 ps)
 to 12,952 cells (1,817 um2, 1,484 flops, +1,407.8 ps), about 7,770 um2 less
 per lane (``make synth-unit UNIT=osd_cpr_metric``).
@@ -452,8 +448,9 @@ Every failing path starts at the output of the reset synchronizer. Before placem
 drives the reset pins of about 869,000 flops, so its slew is meaningless,
 and layout builds a buffer tree for it. ``pready`` is the released reset
 itself and the read path of ``osd_regs`` depends on it, so the APB outputs
-hang on the global reset net. A copy of the synchronizer's last stage
-driving only ``osd_regs`` would take them off that net. Apart from the
+hang on the global reset net. Since that run ``osd_regs`` has a
+synchronizer of its own with a duplicated last stage, which takes them off
+that net, but the top has not been timed again. Apart from the
 reset net the top meets 2,500 ps with +333.3 ps. Hold is met at +4.1 ps
 with ideal clocks.
 

@@ -70,35 +70,46 @@ numbering is a resolved entry.
    * - 6
      - At a DGD of exactly T/2 the in-phase clock tone averages to zero,
        so the sample parity of the initial spike is decided by noise, and
-       on the wrong parity 16QAM loses 1.2 dB against the same case at DGD
-       0 (``make study-dgd``). The floating-point receiver now restarts
-       CMA once on the other parity when a row's largest tap holds less
-       than 3/4 of its energy halfway to the settle count, and
-       ``dgd_half`` subcarrier 0 is then 0.17 dB below its case at DGD 0
-       (17.19 dB at an 18 dB channel, ``make test-py``). The RTL does not
-       have the check. QPSK on ``dgd_half`` does not reach TRACK within
-       four superframes on the floating-point receiver
-       (``make study-dgd``).
-     - The check was found on the floating-point model. Its RTL form (a
-       spread flag in the post-slot report of ``osd_upd``, a restart on
-       the other parity ordered by ``osd_ctx``) has not been specified,
-       reviewed or built. The check does not catch the wrong parity at 0
-       and 22.5 degrees, where the rows end one symbol apart.
+       on the wrong parity 16QAM lost 1.2 dB against the same case at DGD
+       0 (``make study-dgd``, measured before the floating-point receiver
+       took the register reset steps). The RTL and both models now restart
+       CMA once per entry on the other parity when a row's largest tap
+       holds less than three quarters of the row's energy at the first
+       report that finds the settle count at half of ``cma_updates``. At
+       the register reset the restart fires on ``corner_dgd_half``
+       subcarrier 1, ``dgd_half_psp22`` subcarrier 0 and
+       ``dgd_half_psp45`` subcarrier 1. On ``fxp_dgd_half_parity`` and
+       ``fxp_dgd_half_parity_128`` it does not fire in the RTL, where both
+       rows still hold 0.93 (settle count 800) and 0.99 (128) of their
+       energy on the centre tap at the check. The first meets the penalty,
+       and the second misses on subcarrier 0 by 0.39 dB mean and 0.49 dB
+       worst (``make test-top``). On the floating-point receiver at its
+       earlier steps, a lone QPSK subcarrier at 14 dB and 45 degrees
+       reached TRACK after 35,328 symbols with the restart against 27,336
+       without it.
+     - The check does not catch the wrong parity at 0 and 22.5 degrees,
+       where the rows end one symbol apart. The restart discards the
+       updates made before the check, half the settle count, and the lone
+       acquisitions of the DGD matrix were run only on the reduced build.
+       Two design attempts have been made, the restart being the second.
    * - 7
-     - A polarization rotation of 50 krad/s after a DGD of T/2 is not
-       followed. The input rotator of ``osd_mimo`` is built in the RTL and
-       both models, with step and leak from ``CTX_ROT``, but at its
-       specified error (taken before the tracker) the best setting that
-       costs no static case (step 2^-7, leak 2^-8) leaves 1.48 dB (QPSK)
-       and 1.74 dB (16QAM) at 20 dB, against 2.22 and 2.29 dB without it,
-       and 0.34 and 0.32 dB with the rotation before the DGD (``make
-       study-rot``). The register reset leaves the rotator off.
-     - With the error taken before the tracker, a larger step pulls the
-       tracker's own correction into the input (step 2^-5 leaves 0.25 dB
-       after the DGD but costs 1.45 dB before it). The error taken after
-       the tracker gives 1.06 dB at 20 dB with no loss before the DGD on
-       the floating-point model, and the five-tap tracker was not tried.
-       Both need a change of the specification.
+     - A polarization rotation of 50 krad/s after a DGD of T/2 is followed
+       only with the input rotator on, and the register reset leaves it
+       off. With the gradient through the taps C - 1 to C + 1 at step 2^-7
+       and leak 2^-12 the floating-point receiver loses 0.24 dB (QPSK) and
+       0.44 dB (16QAM) at 20 dB after the DGD, against 2.22 and 2.29 dB
+       with the rotator off, and at most 0.02 dB on a static channel. The
+       same setting loses 0.85 and 0.50 dB with the rotation before the
+       DGD, against 0.35 and 0.40 dB off (``make study-rot``, run before
+       the floating-point receiver took the register reset steps). At this
+       setting ``fxp_rot50k_after_dgd_rot`` and
+       ``fxp_rot50k_before_dgd_rot`` meet the fixed-point penalty (``make
+       test-top``).
+     - A weaker leak trades the loss after the DGD for the loss before it,
+       so no one setting suits both. The error taken after the tracker
+       lost about 2 dB with three taps, and the five-tap tracker was not
+       tried. Two design attempts have been made, the three-tap gradient
+       being the second.
    * - 8
      - The chained model of the scoreboard is compared with the LLR and
        status streams only. APB read data, PSLVERR and ``irq`` are not
@@ -114,21 +125,25 @@ numbering is a resolved entry.
        C++ models of every unit, ``osd_regs`` included, are independent.
    * - 15
      - The default build is synthesized unit by unit and timed as a whole
-       from the units' timing models, on the tree before this revision's
-       RTL changes (input rotator, slip repair, window RAM, row shift,
-       three-product derotator), which are not synthesized at the default
-       size. No unit has a failing register-to-register path at 2,500 ps
-       (``osd_upd`` tightest at +88.1 ps). At the top every path meets
-       with +333.3 ps except those from the reset synchronizer, whose
-       unbuffered output drives about 869,000 reset pins and reaches
-       PREADY, PSLVERR and PRDATA 203 ns late (``make synth``,
-       implementation document, section 6).
-     - Before placement the reset net has no buffer tree, so its delay is
-       not meaningful, but PREADY and the read path of ``osd_regs`` hang
-       on that net, which a copy of the synchronizer's last stage for
-       ``osd_regs`` would avoid. Not changed in this revision. ``osd_cpr``
-       is mapped with the one-pass ABC script after the speed script did
-       not finish twice. Two attempts have been made.
+       from the units' timing models, on an earlier tree. The input
+       rotator and its three-tap gradient, the slip repair, the window
+       RAM, the row shift, the three-product derotator and FFT products,
+       the spread flag and the register synchronizer are not synthesized
+       at the default size. The rotator update carries adder chains of 28
+       and 30 bits in one stage. On the earlier tree no unit had a failing
+       register-to-register path at 2,500 ps (``osd_upd`` tightest at
+       +88.1 ps), and at the top every path met with +333.3 ps except
+       those from the shared reset synchronizer into PREADY, PSLVERR and
+       PRDATA, 203 ns late (``make synth``, implementation document,
+       section 6).
+     - ``osd_regs`` now has its own synchronizer with a duplicated last
+       stage, so its APB outputs no longer hang on the shared reset net. A
+       synthesis of ``osd_regs`` alone at one subcarrier shows no timing
+       arc from ``rst_n`` and +1,832 ps on PREADY (``make synth-unit
+       UNIT=osd_regs NSC=1 P=2 NTAPS=7``), but the default-size top has
+       not been timed again. ``osd_cpr`` is mapped with the one-pass ABC
+       script after the speed script did not finish twice. Two attempts
+       have been made.
    * - 18
      - The Rs/4 retry at the spectrum edge runs in ``corner_edge_rs8``,
        where subcarrier 0 at +Rs/8 misses one header search and then locks
@@ -214,12 +229,19 @@ numbering is a resolved entry.
        and the restart from the last TRACK value (``dark_return``), not by
        the threshold.
    * - 32
-     - The floating-point model settles CMA after 128 updates below the
-       threshold, while ``CMA_UPDATES`` resets to 800 in the RTL.
-     - With 800 the model reached TRACK too late for three six-superframe
-       cases of ``test_osd_cases`` (``edge_rs8`` and ``pol_singular``).
-       The fixed-point penalty cases compare superframes in TRACK on both
-       receivers, so the difference moves only their first superframe.
+     - The floating-point receiver settles CMA after 128 updates below the
+       threshold, while ``CMA_UPDATES`` resets to 800. The fixed-point
+       penalty therefore runs the receiver at the test's settle count, 800
+       unless the test writes another. At the register reset steps the
+       receiver's own CMA allowance check fails, with 915 updates to
+       settle against the 800 of the plan (``test_allowances_at_14db``, an
+       expected failure of ``make test-py``).
+     - At 800 the receiver reaches TRACK too late for five of its own
+       acquisition tests (a lone subcarrier after 32,088 symbols, four at
+       once after up to 56,800, ``dgd_half_psp45`` subcarrier 1 after
+       44,160), and at 128 the RTL misses the lone target on
+       ``acq_dgd_psp22_c1`` (41,736 symbols after a failed attempt). No
+       reset value serves both.
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
        goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` (42,032 cells
@@ -295,14 +317,18 @@ numbering is a resolved entry.
        its repair cases require one repaired polarization each, because
        the emulated slip does not always take both.
    * - 40
-     - The RTL slips more often than the floating-point receiver on the
-       same samples: two and five corrections in TRACK on ``ber_16qam``
-       against none on the floating-point receiver with its former rule,
-       and none and three on ``ber_16qam_r1`` against one and two (``make
-       study-slips`` for the floating-point side, the status records of
-       ``make test-top`` for the RTL).
-     - The fixed-point cause (metric width, test-phase quantization,
-       window sums, tracker rounding) was not looked for.
+     - The RTL slipped more often than the floating-point receiver because
+       its unwrapper took every raw step of exactly pi/4 as -pi/4. Ties
+       now alternate in sign as in the receiver (``osd_cpr`` unit
+       document, sections 7.2 and 7.3), and corrections over the five RTL
+       BER cases fell from 58 to 32 (``make test-top``). A wrong reference
+       decision during an excursion of the estimate still confirms a false
+       slip, which the next reference undoes (a burst of 19 symbols on
+       ``ber_16qam`` subcarrier 0).
+     - The floating-point receiver has the same confirmation rule.
+       Requiring the estimate to lie past the logged crossing removed only
+       two of 30 corrections in a study outside the repository, and was
+       not taken.
    * - 41
      - The input rotator adds two cycles to the lane. At P = 2 this brings
        the stability limit of the frequency-tracking gain to 0.0318,
@@ -317,18 +343,33 @@ numbering is a resolved entry.
        12,908 symbols against 29,164 in the simulation.
      - The chained model inside the testbench matches the RTL on these
        cases. The stand-alone driver was not analysed.
-   * - 43
-     - The 33 FFT complex products of ``osd_acq`` use the four-product
-       form (132 multipliers of 16 x 16, 33 of them avoidable).
-     - The three-product form needs the data pre-add registered one stage
-       earlier in ``osd_acq_sdf`` and ``osd_acq_fft``, and was not
-       verified in time.
-   * - 44
-     - With the input rotator on (``CTX_ROT`` 0x00000807), the RTL and the
-       chained model disagree in the last bit of some LLRs and of the
-       status SNR after TRACK (``fxp_rot50k_after_dgd_rot``, ``make
-       test-top``).
-     - Cause not found. The rotator is off at the register reset, and the
-       unit test of ``osd_mimo`` compares the rotator with its model every
-       cycle without a mismatch, so the difference is in the lane's use of
-       the rotated samples or in the chained model's timing.
+   * - 45
+     - Reports of slots served before a restart's ``init`` command
+       executes still count toward the settle count, as after any entry to
+       CMA, so with a settle count of 32 the singularity check read taps
+       of the old parity.
+     - Found in review. At most the reports of slots already served are
+       counted, a small part of the 800 updates of the register reset. No
+       report bit marks the first slot after a command.
+   * - 46
+     - In five of the twelve cases of the DGD matrix on the floating-point
+       receiver the row shift leaves row Y on tap C + 2, where 4 to 17 %
+       of its energy falls in the rotator's three gradient taps, so the Y
+       output barely reaches the rotator.
+     - Found in review, not measured on the RTL. Taps centred on each
+       row's peak need the peak index from ``osd_upd`` and 288 multipliers
+       instead of 192.
+   * - 47
+     - The unit testbench of ``osd_cpr`` built at P = 4 by hand fails two
+       repair checks (the reference-beat and gap cases), while every
+       output equals its model. CI runs it at P = 8 only.
+     - It fails in the same way on the tree before the tie rule. Not
+       analysed.
+   * - 48
+     - The tables of ``make study-16qam``, ``make study-dgd``, ``make
+       study-rot``, ``make study-slips`` and ``make study-window`` in the
+       unit documents were measured before the floating-point receiver
+       took the register reset steps and started on input sample 1 as
+       ``osd_tr`` does.
+     - Not run again in this revision. The receiver's own tests (``make
+       test-py``) and the fixed-point penalty cases were.
