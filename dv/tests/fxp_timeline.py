@@ -14,7 +14,7 @@ the top-level tests, and --sts checks that this run of the chain placed the
 stimulus and the enables as the test did, so its cycles are the RTL's. The
 chain runs the register reset values unless --rtl writes others, and
 --float NAME=VALUE ... sets fields of the float model's configuration
-(RxCfg). make study-fxp runs the three cases whose penalty misses.
+(RxCfg). make study-fxp runs the three DGD cases of the fixed-point penalty.
 """
 
 import math
