@@ -149,7 +149,7 @@ module osd_ctx_fsm
     expire       = round_tick && (acq_next >= glb_cfg.acq_window) &&
                    ((q.state == LOCK_CMA) || (q.state == LOCK_FOE) || (q.state == LOCK_SYNC));
     settle_next = sat_add(q.settle, rpt.updates);
-    spread_due   = !q.spread_done && (settle_next >= UPD_W'(ctx_cfg.cma_updates >> 1));
+    spread_due = !q.spread_done && (settle_next >= UPD_W'(ctx_cfg.cma_updates >> 1));
     hdr_run_next = evt.hdr_miss ? q.hdr_run + 1'b1 : '0;
     snr_run_next = evt.snr_low ? q.snr_run + 1'b1 : '0;
     lost         = evt.buf_error || evt.wd_expired ||
@@ -157,21 +157,21 @@ module osd_ctx_fsm
   end
 
   always_comb begin
-    d            = q;
-    d.en         = ctx_cfg.enable;
-    d.clear      = 1'b0;
-    d.cma_entry  = 1'b0;
+    d             = q;
+    d.en          = ctx_cfg.enable;
+    d.clear       = 1'b0;
+    d.cma_entry   = 1'b0;
     d.parity_flip = 1'b0;
-    d.win_start  = 1'b0;
-    d.init       = 1'b0;
-    d.orth       = 1'b0;
-    d.shift_row  = 2'b00;
-    d.apply_freq = 1'b0;
-    d.sing_check = 1'b0;
-    d.clear_pend = pend_now && !issue;
-    go_cma       = 1'b0;
-    go_fail      = 1'b0;
-    go_track     = 1'b0;
+    d.win_start   = 1'b0;
+    d.init        = 1'b0;
+    d.orth        = 1'b0;
+    d.shift_row   = 2'b00;
+    d.apply_freq  = 1'b0;
+    d.sing_check  = 1'b0;
+    d.clear_pend  = pend_now && !issue;
+    go_cma        = 1'b0;
+    go_fail       = 1'b0;
+    go_track      = 1'b0;
 
     // Per-state transitions
     unique case (q.state)
@@ -492,12 +492,12 @@ module osd_ctx_fsm
     q.parity_flip |-> (q.state == LOCK_CMA) && q.init && !q.cma_entry && !q.clear);
 
   a_flip_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    q.parity_flip |-> !restarted_q);
+  assert property (@(posedge clk) disable iff (!rst_n) q.parity_flip |-> !restarted_q);
 
   a_flip_after_spread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    q.parity_flip |-> $past(rpt.slot_done && (rpt.spread != 2'b00) && (q.state == LOCK_CMA)));
+  assert property (@(posedge clk) disable iff (!rst_n) q.parity_flip |-> $past(
+      rpt.slot_done && (rpt.spread != 2'b00) && (q.state == LOCK_CMA)
+  ));
 
   a_flip_checked :
   assert property (@(posedge clk) disable iff (!rst_n)

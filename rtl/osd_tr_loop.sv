@@ -339,7 +339,9 @@ module osd_tr_loop
   assert property (p_parity_moves);
 
   property p_parity_turns;
-    @(posedge clk) disable iff (!rst_n) turn && !clear |=> (parity_q != $past(parity_q));
+    @(posedge clk) disable iff (!rst_n) turn && !clear |=> (parity_q != $past(
+        parity_q
+    ));
   endproperty
   a_parity_turns :
   assert property (p_parity_turns);

@@ -267,9 +267,9 @@ module osd_upd_post
 
   typedef row_t [MAX_N-1:0] max_level_t;
 
-  row_t  [     1:0]                   row_max;
-  rsum_t [     1:0]                   row_sum;
-  logic  [STAGES:S_SPREAD][      1:0] spread_q;
+  row_t  [            1:0]      row_max;
+  rsum_t [            1:0]      row_sum;
+  logic  [STAGES:S_SPREAD][1:0] spread_q;
 
   for (genvar r = 0; r < 2; r++) begin : g_row
     row_t [NTAPS-1:0] row_energy;
@@ -302,8 +302,8 @@ module osd_upd_post
     // Compare tree, four values per stage
     // Only the first value of the last level is used
     /* verilator lint_off UNUSEDSIGNAL */
-    max_level_t            max_in;
-    max_level_t [NS:1]     max_q;
+    max_level_t        max_in;
+    max_level_t [NS:1] max_q;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
@@ -431,8 +431,9 @@ module osd_upd_post
 
     // A row on one tap is never flagged
     a_post_spread_single :
-    assert property (@(posedge clk) disable iff (!settled)
-      spread_q[S_SPREAD][r] |-> $past(RSUM_W'(row_max[r]) != row_sum[r], 2));
+    assert property (@(posedge clk) disable iff (!settled) spread_q[S_SPREAD][r] |-> $past(
+        RSUM_W'(row_max[r]) != row_sum[r], 2
+    ));
   end
 `endif
 
