@@ -27,38 +27,33 @@ numbering is a resolved entry.
      - Run time. The floating-point receiver takes about 70 s of one core
        per test.
    * - 2
-     - The fixed-point penalty misses 0.3 dB on the cases that put a
-       rotation after a DGD near half a symbol, and on
-       ``corner_dgd_half``: ``corner_dgd_half`` by 0.38 and 0.36 dB mean
-       (0.50 and 0.77 dB worst), ``fxp_rot50k_after_dgd`` by 1.11 and 0.54
-       dB mean, and ``fxp_rot50k_after_16qam_full`` (default build, 16QAM)
-       by 1.26 and 2.57 dB mean on two subcarriers, where the RTL reaches
-       TRACK two to four superframes after the model on every subcarrier
-       (all ``make test-top``). ``fxp_rot50k_before_dgd`` now passes (0.12
-       and 0.09 dB mean). On ``fxp_full_mix_b`` subcarrier 0 the RTL is
-       1.0 dB better than the model, which reaches TRACK later on that
-       case.
-     - The rotation after the DGD is entry 7. On ``corner_dgd_half`` the
-       floating-point receiver now restarts CMA on the other sample parity
-       (entry 6) and the RTL does not. The model settles CMA after 128
-       updates against the 800 of the register reset (entry 32), and on
-       ``rot50k_before_dgd`` subcarrier 1 the RTL's header search found
-       the Y header one symbol early before the row-shift change, cause
-       not found.
+     - The fixed-point penalty misses 0.3 dB on
+       ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
+       and 50 krad/s after it, rotator off) by 0.57 and 0.48 dB mean (0.84
+       and 0.76 dB worst) on subcarriers 0 and 1, while both receivers
+       lose about 4 dB to the rotation (entry 7), and on
+       ``fxp_dgd_half_parity_128`` (entry 6). Every other fixed-point case
+       meets it, among them ``corner_dgd_half``, ``fxp_rot50k_after_dgd``,
+       ``fxp_rot50k_before_dgd`` and ``fxp_dgd_half_parity`` (``make
+       test-top``).
+     - On the default-build case the status slip counts also differ from
+       the chained model (entry 49), and the cycle slips of both receivers
+       on the unfollowed rotation dominate the output SNR. The penalties
+       on the DGD cases came from the floating-point receiver's
+       configuration (its first sample, settle count and step scaling),
+       which now follows the registers (``make study-fxp``).
    * - 3
-     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build by a
-       hundredth: with the look-ahead slip repair ``ber_16qam_full`` is at
-       0.41, 0.51, 0.42 and 0.43 dB and ``ber_16qam_b_full`` at 0.51,
-       0.35, 0.50 and 0.50 dB, where subcarrier 2 also shows an unrepaired
-       burst of 52 symbols (``make test-top``). On the reduced build
-       ``ber_16qam`` (0.40 and 0.35 dB), ``ber_16qam_r1`` (0.39 and 0.43
-       dB) and ``ber_16qam_b`` (0.44 and 0.31 dB) meet it. The
+     - 16QAM BER at 1e-2 misses 0.5 dB of theory on ``ber_16qam_b_full``
+       (default build) by a hundredth on two of four subcarriers: 0.51,
+       0.35, 0.46 and 0.51 dB. ``ber_16qam_full`` meets it with 0.41,
+       0.46, 0.43 and 0.41 dB, and so do ``ber_16qam``, ``ber_16qam_r1``
+       and ``ber_16qam_b`` on the reduced build (``make test-top``). The
        floating-point receiver is at 0.37 to 0.43 dB on the default-build
-       samples (``make study-slips``).
+       samples (``make study-slips``, entry 48).
      - Slips corrected by the counted rule are not repaired (entry 39),
-       and the RTL slips more often than the floating-point receiver
-       (entry 40). Four design attempts have been made, the last the slip
-       repair.
+       and a wrong reference decision can still confirm a false slip
+       (entry 40). Five design attempts have been made, the last the tie
+       rule of the unwrapper.
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
@@ -373,3 +368,11 @@ numbering is a resolved entry.
        ``osd_tr`` does.
      - Not run again in this revision. The receiver's own tests (``make
        test-py``) and the fixed-point penalty cases were.
+   * - 49
+     - On ``fxp_rot50k_after_16qam_full`` the RTL's status ``slip_count``
+       is one above the chained model's from cycle 11,380 on context 0 and
+       from cycle 13,171 on context 1, where both count several hundred
+       corrections. The LLR streams agree.
+     - Found by the chained model's status comparison on a known test.
+       Which side departs from the ``osd_demap`` and ``osd_cpr`` unit
+       documents was not found.
