@@ -205,10 +205,7 @@ DemapOut Demap::step(const DemapIn& in) {
     if (e.cycle + 5 != c) continue;
     if (e.beat.tag.sof) acc_ = Acc();
     accumulate(e, acc_, true);
-    // a beat that arrived while the context was OFF is not counted
-    if (e.beat.slip && e.state != 0 && in.state != 0 && slip_count_ < 65535) slip_count_++;
   }
-  if (in.state == 0) slip_count_ = 0;
   hist_[c % 8] = acc_;
 
   // stage 8: framing, or a closing beat ordered in the previous cycle
@@ -305,12 +302,16 @@ DemapOut Demap::step(const DemapIn& in) {
       epoch_ = in.beat.tag.cfg_epoch;
       Entry e;
       e.cycle = c;
-      e.state = in.state;
       e.beat = in.beat;
       e.cfg = cfg_;
       e.window = (win_open_ && in.beat.tag.framed) ? win_seq_ : 0;
       pipe_.push_back(e);
     }
+
+    // slip counter, counted as the beat arrives and seen from the next cycle
+    if (in.valid && in.beat.slip && slip_count_ < 65535) slip_count_++;
+    if (in.state == 0) slip_count_ = 0;
+
     if (in.snr_win_start && !win_open_) {
       win_open_ = true;
       win_seq_++;

@@ -88,7 +88,6 @@ class Demap {
     CprBeat beat;
     DemapCfg cfg;
     uint32_t window = 0;   // window number, 0 outside every window
-    uint32_t state = 0;
   };
 
   void accumulate(const Entry& e, Acc& acc, bool count_frame) const;
