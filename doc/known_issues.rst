@@ -369,10 +369,13 @@ numbering is a resolved entry.
      - Not run again in this revision. The receiver's own tests (``make
        test-py``) and the fixed-point penalty cases were.
    * - 49
-     - On ``fxp_rot50k_after_16qam_full`` the RTL's status ``slip_count``
-       is one above the chained model's from cycle 11,380 on context 0 and
-       from cycle 13,171 on context 1, where both count several hundred
-       corrections. The LLR streams agree.
-     - Found by the chained model's status comparison on a known test.
-       Which side departs from the ``osd_demap`` and ``osd_cpr`` unit
-       documents was not found.
+     - On ``fxp_rot50k_after_16qam_full`` the chained model's status
+       ``slip_count`` was one below the RTL's in six records, because the
+       model counted a slipped beat five cycles after it arrived while
+       ``osd_demap`` counts it on arrival. The model now counts on
+       arrival, as the ``osd_demap`` unit document states, and matched all
+       59 status records of the RTL dump when run alone on the case files.
+     - The unit testbench of ``osd_demap`` runs one slip in 150 beats, too
+       few to reach the last cycles before a superframe end. A copy with
+       one slip in three beats told the two models apart, but is not in
+       the suite.

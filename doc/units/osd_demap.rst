@@ -360,8 +360,10 @@ at 255, and the repair count its beats with ``slip_repaired`` set,
 saturating at 31. ``osd_cpr`` marks a correction on the beat of the
 reference that made it, so a slip in the last symbols of a superframe that
 header symbol 0 confirms is counted in the next superframe. ``slip_count``
-counts every valid beat with ``slip`` set, saturating at 65,535, and is
-zero while ``ctl.state`` is OFF and after a clear.
+counts every beat with ``slip`` set at the end of the cycle in which it is
+valid on ``cpr_beat``, saturating at 65,535, so in cycle ``e`` it includes
+every such beat up to cycle ``e - 1``. It is zero while ``ctl.state`` is OFF
+and after a clear.
 
 ``osd_cpr`` holds its output beats in a delay line of ``32/P + 1`` beats,
 so a beat reaches this unit only after that many later beats have entered
