@@ -218,13 +218,9 @@ module osd_cpr_phase
 
   psi_t                 psi_last     [2];
   ang_t                 phi_last     [2];
-  logic  [2-1:0]        tie_up;
   logic                 init_pending;
   logic                 unwrap_reset;
   psi_t  [P-1:0][2-1:0] u_psi;
-  logic  [P-1:0][2-1:0] u_tie;
-  logic  [2-1:0]        u_up_next;
-  dsum_t [P-1:0][2-1:0] u_step;
   dsum_t [P-1:0][2-1:0] u_dsum;
   dsum_t [P-1:0][2-1:0] u1_dsum;
   psi_t  [2-1:0]        u1_psi0;
@@ -239,26 +235,12 @@ module osd_cpr_phase
                                          : psi_t'(cz[CSTAGES-1][j][p] >> 2);
       end
     end
-
-    // A raw step of exactly pi/4 reads as -pi/4. Such ties alternate in sign
-    // per polarization. Ties taken one way turn the estimate by a quarter
-    // turn after an excursion of the raw estimate and bias the frequency
-    // integrator.
     for (int p = 0; p < 2; p++) begin
-      logic up;
-      up = !init_pending && tie_up[p];
-      for (int j = 0; j < P; j++) begin
-        psi_t prev;
-        prev = (j == 0) ? psi_last[p] : u_psi[j-1][p];
-        u_tie[j][p] = (j != 0 || !init_pending) && (u_psi[j][p] == {!prev[PSI_W-1], prev[PSI_W-2:0]});
-        if (j == 0 && init_pending) u_step[j][p] = '0;
-        else if (u_tie[j][p] && up) u_step[j][p] = dsum_t'(1 << (PSI_W - 1));
-        else u_step[j][p] = dsum_t'($signed(psi_t'(u_psi[j][p] - prev)));
-        up = up ^ u_tie[j][p];
+      u_dsum[0][p] = init_pending ? '0 : dsum_t'($signed(psi_t'(u_psi[0][p] - psi_last[p])));
+      for (int j = 1; j < P; j++) begin
+        u_dsum[j][p] = dsum_t'($signed(psi_t'(u_psi[j][p] - u_psi[j-1][p])));
       end
-      u_up_next[p] = up;
     end
-    u_dsum = u_step;
     for (int l = 0; l < LEV1; l++) begin
       for (int j = P - 1; j >= (1 << l); j--) begin
         for (int p = 0; p < 2; p++) u_dsum[j][p] = u_dsum[j][p] + u_dsum[j-(1<<l)][p];
@@ -269,16 +251,13 @@ module osd_cpr_phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       psi_last     <= '{default: '0};
-      tie_up       <= '0;
       init_pending <= 1'b1;
     end else if (ctl.clear) begin
       psi_last     <= '{default: '0};
-      tie_up       <= '0;
       init_pending <= 1'b1;
     end else begin
       if (cv[SU1-1]) begin
         for (int p = 0; p < 2; p++) psi_last[p] <= u_psi[P-1][p];
-        tie_up       <= u_up_next;
         init_pending <= 1'b0;
       end
       if (unwrap_reset) init_pending <= 1'b1;
@@ -468,41 +447,6 @@ module osd_cpr_phase
     chk_across = phase_close(u3_phi[0][0], chk_phi_last[0]) &&
         phase_close(u3_phi[0][1], chk_phi_last[1]);
   end
-
-  // Running sum of the tie steps since the init flag, in units of pi/4,
-  // with the ties found again from the raw steps
-  int   chk_tie_sum [2];
-  int   chk_tie_next[2];
-  logic chk_tie_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chk_tie_sum <= '{default: 0};
-    else if (ctl.clear) chk_tie_sum <= '{default: 0};
-    else if (cv[SU1-1]) chk_tie_sum <= chk_tie_next;
-  end
-
-  always_comb begin
-    chk_tie_ok = 1'b1;
-    for (int p = 0; p < 2; p++) begin
-      chk_tie_next[p] = init_pending ? 0 : chk_tie_sum[p];
-      for (int j = 0; j < P; j++) begin
-        psi_t prev;
-        logic tie;
-        prev = (j == 0) ? psi_last[p] : u_psi[j-1][p];
-        tie = (j != 0 || !init_pending) && (psi_t'(u_psi[j][p] - prev) == psi_t'(1 << (PSI_W - 1)));
-        if (tie != u_tie[j][p]) chk_tie_ok = 1'b0;
-        if (tie) begin
-          if (u_step[j][p] == dsum_t'(1 << (PSI_W - 1))) chk_tie_next[p]++;
-          else if (u_step[j][p] == -dsum_t'(1 << (PSI_W - 1))) chk_tie_next[p]--;
-          else chk_tie_ok = 1'b0;
-          if (chk_tie_next[p] != 0 && chk_tie_next[p] != -1) chk_tie_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  a_unwrap_tie_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n) cv[SU1-1] |-> chk_tie_ok);
 
   a_unwrap_cont :
   assert property (@(posedge clk) disable iff (!rst_n) cv[SU3] |-> chk_in_beat);

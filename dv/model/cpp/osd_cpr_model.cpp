@@ -98,7 +98,6 @@ void Cpr::reset() {
   init_ = true;
   psi_last_[0] = psi_last_[1] = 0;
   phi_last_[0] = phi_last_[1] = 0;
-  tie_up_[0] = tie_up_[1] = false;
   swap_ = false;
   quad_[0] = quad_[1] = 0;
   clear_slip();
@@ -269,7 +268,6 @@ void Cpr::unwrap(Beat& b) {
     int32_t psi_prev = psi_last_[pol];
     int32_t phi_prev = phi_last_[pol];
     int32_t advance = 0;
-    if (init_) tie_up_[pol] = false;
     for (int j = 0; j < p_; j++) {
       int32_t psi = raw_estimate(b.first_sym + j, pol, mod16);
       int32_t delta;
@@ -278,11 +276,6 @@ void Cpr::unwrap(Beat& b) {
         phi_prev = psi;
       } else {
         delta = static_cast<int32_t>(sext(static_cast<uint64_t>(psi - psi_prev) & 0x3fff, 14));
-        // steps of exactly pi/4 alternate in sign, the first one down
-        if (delta == -(1 << 13)) {
-          if (tie_up_[pol]) delta = 1 << 13;
-          tie_up_[pol] = !tie_up_[pol];
-        }
       }
       int32_t phi = (phi_prev + delta) & 0xffff;
       advance += delta;

@@ -139,7 +139,6 @@ class Cpr {
   bool init_ = true;
   int32_t psi_last_[2] = {0, 0};
   int32_t phi_last_[2] = {0, 0};
-  bool tie_up_[2] = {false, false};  // the next raw step of pi/4 goes up
 
   // frame sync latches
   bool swap_ = false;

@@ -146,7 +146,6 @@ module tb_osd_cpr;
     bit      init_pending;
     int      psi_last        [   2];
     int      phi_last        [   2];
-    bit      tie_up          [   2];
     longint  ft;
     bit      sync_swap;
     int      sync_quad       [   2];
@@ -169,7 +168,6 @@ module tb_osd_cpr;
     expect_t dline           [   $];
     longint  out_seq;
     int      unwrap_checks;
-    int      unwrap_ties     [   2];
 
     function new();
       for (int i = 0; i < 1024; i++)
@@ -260,7 +258,6 @@ module tb_osd_cpr;
         base.cvi[p]  = 0;
         psi_last[p]  = 0;
         phi_last[p]  = 0;
-        tie_up[p]    = 0;
         sync_quad[p] = 0;
       end
       hist.delete();
@@ -461,14 +458,7 @@ module tb_osd_cpr;
           int prev, d;
           prev = (j == 0) ? psi_last[p] : jb.psi[j-1][p];
           d = wrap_signed(jb.psi[j][p] - prev, 14);
-          if (j == 0 && init_pending) begin
-            d         = 0;
-            tie_up[p] = 0;
-          end else if (d == -8192) begin
-            if (tie_up[p]) d = 8192;
-            tie_up[p] = !tie_up[p];
-            unwrap_ties[d>0]++;
-          end
+          if (j == 0 && init_pending) d = 0;
           acc += d;
           jb.dsum[j][p] = acc;
         end
@@ -1778,12 +1768,10 @@ module tb_osd_cpr;
     repeat (LAT + 30) drive_cycle(1'b0);
 
     $display(
-        "beats in %0d, out %0d, ft checks %0d, tap checks %0d, long gaps %0d, unwrap checks %0d, ties down %0d, up %0d",
-        beats_in, beats_out, ft_checks, tap_checks, long_gaps, model.unwrap_checks,
-        model.unwrap_ties[0], model.unwrap_ties[1]);
+        "beats in %0d, out %0d, ft checks %0d, tap checks %0d, long gaps %0d, unwrap checks %0d",
+        beats_in, beats_out, ft_checks, tap_checks, long_gaps, model.unwrap_checks);
     if (beats_out < beats_in / 2) fail("too few output beats");
     if (long_gaps == 0) fail("no long gap was driven");
-    if (model.unwrap_ties[0] == 0 || model.unwrap_ties[1] == 0) fail("no unwrap tie of each sign");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
