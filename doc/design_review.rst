@@ -700,7 +700,7 @@ the RTL's slips with the receiver's.
        turn, and the RTL made 59 corrections where the same lanes with
        alternating ties made 34.
      - serious
-     - Ties alternate in sign per polarization, the first one down, and
-       the flag clears with the unwrapper.
-     - ``unit-osd_cpr`` (ties of both signs), ``model_cpr``,
-       ``ber_16qam_full``
+     - Not taken. Alternating ties brought ``ber_16qam_full`` within the
+       target, but ``acq_dgd_psp22_c1`` then missed its header in the first
+       attempt and the lone target (known issues).
+     - ``ber_16qam_full``, ``acq_dgd_psp22_c1``

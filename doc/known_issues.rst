@@ -43,17 +43,17 @@ numbering is a resolved entry.
        configuration (its first sample, settle count and step scaling),
        which now follows the registers (``make study-fxp``).
    * - 3
-     - 16QAM BER at 1e-2 misses 0.5 dB of theory on ``ber_16qam_b_full``
-       (default build) by a hundredth on two of four subcarriers: 0.51,
-       0.35, 0.46 and 0.51 dB. ``ber_16qam_full`` meets it with 0.41,
-       0.46, 0.43 and 0.41 dB, and so do ``ber_16qam``, ``ber_16qam_r1``
-       and ``ber_16qam_b`` on the reduced build (``make test-top``). The
-       floating-point receiver is at 0.37 to 0.43 dB on the default-build
-       samples (``make study-slips``, entry 48).
+     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build by a
+       hundredth on some subcarriers of ``ber_16qam_full`` and
+       ``ber_16qam_b_full`` (figures in the README, ``make test-top``). On
+       the reduced build ``ber_16qam``, ``ber_16qam_r1`` and
+       ``ber_16qam_b`` meet it. The floating-point receiver is at 0.37 to
+       0.43 dB on the default-build samples (``make study-slips``, entry
+       48).
      - Slips corrected by the counted rule are not repaired (entry 39),
-       and a wrong reference decision can still confirm a false slip
-       (entry 40). Five design attempts have been made, the last the tie
-       rule of the unwrapper.
+       and the RTL slips more often than the floating-point receiver
+       (entry 40). Five design attempts have been made, the last a tie
+       rule of the unwrapper that was not taken (entry 40).
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
@@ -312,18 +312,21 @@ numbering is a resolved entry.
        its repair cases require one repaired polarization each, because
        the emulated slip does not always take both.
    * - 40
-     - The RTL slipped more often than the floating-point receiver because
-       its unwrapper took every raw step of exactly pi/4 as -pi/4. Ties
-       now alternate in sign as in the receiver (``osd_cpr`` unit
-       document, sections 7.2 and 7.3), and corrections over the five RTL
-       BER cases fell from 58 to 32 (``make test-top``). A wrong reference
-       decision during an excursion of the estimate still confirms a false
-       slip, which the next reference undoes (a burst of 19 symbols on
-       ``ber_16qam`` subcarrier 0).
-     - The floating-point receiver has the same confirmation rule.
-       Requiring the estimate to lie past the logged crossing removed only
-       two of 30 corrections in a study outside the repository, and was
-       not taken.
+     - The RTL slips more often than the floating-point receiver on the
+       same samples, because its unwrapper takes every raw step of exactly
+       pi/4 as -pi/4 where the receiver alternates the sign. An
+       alternating tie rule cut the corrections over the five RTL BER
+       cases from 58 to 32 and brought ``ber_16qam_full`` within the
+       target (0.41, 0.46, 0.43 and 0.41 dB), but with it
+       ``acq_dgd_psp22_c1`` found no header in its first attempt and
+       reached TRACK after 58,136 symbols, so it was not taken. A wrong
+       reference decision during an excursion of the estimate also
+       confirms a false slip, which the next reference undoes.
+     - Ties are frequent during acquisition, where they also move the
+       frequency integrator, and that case frame-locks late even with
+       every tie taken down (24,060 symbols into SYNC at 10,120). Found
+       with the stand-alone chained model and a replica outside the
+       repository.
    * - 41
      - The input rotator adds two cycles to the lane. At P = 2 this brings
        the stability limit of the frequency-tracking gain to 0.0318,
