@@ -29,27 +29,26 @@ numbering is a resolved entry.
    * - 2
      - The fixed-point penalty misses 0.3 dB on
        ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
-       and 50 krad/s after it, rotator off) by 0.57 and 0.48 dB mean (0.84
-       and 0.76 dB worst) on subcarriers 0 and 1, while both receivers
+       and 50 krad/s after it, rotator off) by 0.49 and 0.59 dB mean (0.59
+       and 0.90 dB worst) on subcarriers 0 and 1, while both receivers
        lose about 4 dB to the rotation (entry 7), and on
        ``fxp_dgd_half_parity_128`` (entry 6). Every other fixed-point case
        meets it, among them ``corner_dgd_half``, ``fxp_rot50k_after_dgd``,
        ``fxp_rot50k_before_dgd`` and ``fxp_dgd_half_parity`` (``make
        test-top``).
-     - On the default-build case the status slip counts also differ from
-       the chained model (entry 49), and the cycle slips of both receivers
-       on the unfollowed rotation dominate the output SNR. The penalties
-       on the DGD cases came from the floating-point receiver's
-       configuration (its first sample, settle count and step scaling),
-       which now follows the registers (``make study-fxp``).
+     - On the default-build case the cycle slips of both receivers on the
+       unfollowed rotation dominate the output SNR. The penalties on the
+       DGD cases came from the floating-point receiver's configuration
+       (its first sample, settle count and step scaling), which now
+       follows the registers (``make study-fxp``).
    * - 3
      - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build by a
-       hundredth on some subcarriers of ``ber_16qam_full`` and
-       ``ber_16qam_b_full`` (figures in the README, ``make test-top``). On
-       the reduced build ``ber_16qam``, ``ber_16qam_r1`` and
-       ``ber_16qam_b`` meet it. The floating-point receiver is at 0.37 to
-       0.43 dB on the default-build samples (``make study-slips``, entry
-       48).
+       hundredth: ``ber_16qam_full`` is at 0.41, 0.51, 0.42 and 0.43 dB
+       and ``ber_16qam_b_full`` at 0.51, 0.35, 0.50 and 0.50 dB. On the
+       reduced build ``ber_16qam`` (0.40 and 0.35 dB), ``ber_16qam_r1``
+       (0.39 and 0.43 dB) and ``ber_16qam_b`` (0.44 and 0.31 dB) meet it
+       (``make test-top``). The floating-point receiver is at 0.37 to 0.43
+       dB on the default-build samples (``make study-slips``, entry 48).
      - Slips corrected by the counted rule are not repaired (entry 39),
        and the RTL slips more often than the floating-point receiver
        (entry 40). Five design attempts have been made, the last a tie
@@ -187,19 +186,19 @@ numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 34 min 42 s on eight cores in this revision's first run on
-       a fresh clone with an empty home folder (cold compiler cache), with
-       152 minutes of CPU time, while synthesis and layout jobs shared the
-       machine. It was not timed on two cores. Estimated from the CPU
-       time, a two-core run takes about 80 to 90 minutes, within the limit
-       of 120 minutes, but CI does not meet its aim of half an hour on
-       eight cores.
+     - CI took 37 min 12 s on eight cores in this revision's run on a
+       fresh clone with an empty home folder (cold compiler cache), with
+       143 minutes of CPU time. It was not timed on two cores: a two-core
+       run of the revision before this one was stopped when another
+       build's memory use killed one of its compilations. Estimated from
+       the CPU time, a two-core run takes about 75 to 85 minutes, within
+       the limit of 120 minutes, but CI does not meet its aim of half an
+       hour on eight cores.
      - Compilation is most of the time. This revision added three
-       top-level tests, two of them on the default build, and two mutant
-       rows. The earlier cuts still hold: the slow-path files are compiled
-       unoptimized, builds and tests share one pool of job tokens, the
-       equivalence proofs run outside CI and one sweep build runs in
-       ``make test-sweep``.
+       reduced-build top-level tests. The earlier cuts still hold: the
+       slow-path files are compiled unoptimized, builds and tests share
+       one pool of job tokens, the equivalence proofs run outside CI and
+       one sweep build runs in ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
        met on every case of its matrix. On the RTL all 12 lone
@@ -361,8 +360,8 @@ numbering is a resolved entry.
      - The unit testbench of ``osd_cpr`` built at P = 4 by hand fails two
        repair checks (the reference-beat and gap cases), while every
        output equals its model. CI runs it at P = 8 only.
-     - It fails in the same way on the tree before the tie rule. Not
-       analysed.
+     - It fails in the same way with and without the alternating tie rule
+       of entry 40. Not analysed.
    * - 48
      - The tables of ``make study-16qam``, ``make study-dgd``, ``make
        study-rot``, ``make study-slips`` and ``make study-window`` in the
@@ -371,14 +370,3 @@ numbering is a resolved entry.
        ``osd_tr`` does.
      - Not run again in this revision. The receiver's own tests (``make
        test-py``) and the fixed-point penalty cases were.
-   * - 49
-     - On ``fxp_rot50k_after_16qam_full`` the chained model's status
-       ``slip_count`` was one below the RTL's in six records, because the
-       model counted a slipped beat five cycles after it arrived while
-       ``osd_demap`` counts it on arrival. The model now counts on
-       arrival, as the ``osd_demap`` unit document states, and matched all
-       59 status records of the RTL dump when run alone on the case files.
-     - The unit testbench of ``osd_demap`` runs one slip in 150 beats, too
-       few to reach the last cycles before a superframe end. A copy with
-       one slip in three beats told the two models apart, but is not in
-       the suite.
