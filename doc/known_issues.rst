@@ -367,6 +367,13 @@ numbering is a resolved entry.
        study-rot``, ``make study-slips`` and ``make study-window`` in the
        unit documents were measured before the floating-point receiver
        took the register reset steps and started on input sample 1 as
-       ``osd_tr`` does.
-     - Not run again in this revision. The receiver's own tests (``make
-       test-py``) and the fixed-point penalty cases were.
+       ``osd_tr`` does. A run of the rotator study on this revision (nine
+       superframes instead of six) left several 16QAM cases without a
+       score, because with the timing loop held they fail their first
+       attempt and reach TRACK too late, and the DGD study left its last
+       column without a figure on the cases it reached before it was
+       stopped.
+     - The studies hold or idealize stages in ways that were set for the
+       receiver's former configuration. Their tables were not replaced.
+       The receiver's own tests (``make test-py``) and the fixed-point
+       penalty cases were run on this revision.
