@@ -377,3 +377,13 @@ numbering is a resolved entry.
        receiver's former configuration. Their tables were not replaced.
        The receiver's own tests (``make test-py``) and the fixed-point
        penalty cases were run on this revision.
+   * - 49
+     - The lane test of ``osd_demap`` against the chained model
+       (``model_demap``, ``dv/tb/tb_osd_demap.sv``) sets one slip in about
+       150 beats, which seldom reaches the last cycles before a superframe
+       end. It passed with the chained model counting ``slip_count`` five
+       cycles late, a fault that only ``fxp_rot50k_after_16qam_full``
+       showed.
+     - The model now counts on arrival. A copy of the lane test with one
+       slip in three beats told the two timings apart, but is not in the
+       suite.
