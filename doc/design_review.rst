@@ -173,7 +173,7 @@ Each entry gives the outcome on the design as it stands.
        a one-symbol difference is removed by the engine's row-shift command
        before the common slip.
      - ``unit-osd_acq`` (headers one symbol apart, shift then sync); at the top level the row shift
-       runs only on impaired cases (known issue 16)
+       runs only on impaired cases
    * - 18
      - The only SNR window that admitted a context to TRACK could close
        before its taps had converged, so four 16QAM contexts acquiring
