@@ -251,9 +251,18 @@ The corner cases of the requirements and their tests are listed below.
      - ``unit-osd_cpr``, ``model_cpr``, ``corner_long_gaps``
    * - DGD of T/2 with both principal states equally excited
      - ``unit-osd_tr`` (offset learned from centroid reports alone),
-       ``corner_dgd_half`` (known issue)
+       ``corner_dgd_half``
+   * - DGD of T/2 with the initial spike on the wrong sample parity
+     - ``unit-osd_upd`` (spread flag), ``unit-osd_ctx`` (restart),
+       ``unit-osd_tr`` (parity turn), ``fxp_dgd_half_parity``,
+       ``fxp_dgd_half_parity_128`` (known issue 6)
+   * - 50 krad/s before and after a DGD of T/2, input rotator off and on
+     - ``unit-osd_mimo``, ``model_mimo``, ``fxp_rot50k_before_dgd``,
+       ``fxp_rot50k_after_dgd``, ``fxp_rot50k_before_dgd_rot``,
+       ``fxp_rot50k_after_dgd_rot``, ``fxp_rot50k_after_16qam_full``
+       (known issue 2)
    * - modulation change, reset and two tracking at once
-     - ``corner`` (known issue)
+     - ``corner``
    * - a leaf that never converges, a leaf that goes dark
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
    * - elastic-buffer overflow and a starved lane
