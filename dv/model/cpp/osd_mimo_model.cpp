@@ -118,7 +118,7 @@ MimoOut Mimo::begin() {
       out.eq_valid = true;
       out.eq = e.eq;
       for (int i = 0; i < 2; i++)
-        for (int a = 0; a < 3; a++)
+        for (int a = 0; a < ROT_TAPS; a++)
           for (int pol = 0; pol < 2; pol++) eq_raw_[i][a][pol] = e.raw[i][a][pol];
     }
   }
@@ -163,15 +163,16 @@ void Mimo::advance(const MimoIn& in) {
         rb.s[q][i] = Cplx(scale(re), scale(im));
       }
     }
-    // raw history of C + 1 samples, so sample 2j - (C - 1 + a) is ext[2j + 2 - a]
-    int depth = centre_ + 1;
+    // raw history of C + ROT_SPAN samples, so sample 2j - (C - ROT_SPAN + a) is
+    // ext[2j + 2 ROT_SPAN - a]
+    int depth = centre_ + ROT_SPAN;
     for (int pol = 0; pol < 2; pol++) {
       const auto& beat = pol == 0 ? in.beat.x : in.beat.y;
       std::array<Cplx, 2 * MAX_P + MAX_NTAPS> ext{};
       for (int i = 0; i < depth; i++) ext[i] = raw_history_[pol][i];
       for (int i = 0; i < 2 * p_; i++) ext[depth + i] = beat[i];
       for (int pick = 0; pick < 2; pick++)
-        for (int a = 0; a < 3; a++) rb.raw[pick][a][pol] = ext[2 * (j0 + pick * p_ / 2) + 2 - a];
+        for (int a = 0; a < ROT_TAPS; a++) rb.raw[pick][a][pol] = ext[2 * (j0 + pick * p_ / 2) + 2 * ROT_SPAN - a];
       for (int i = 0; i < depth; i++) raw_history_[pol][i] = ext[2 * p_ + i];
     }
     if (rb.tag.sof || !copy_taken_ || rb.tag.cfg_epoch != last_epoch_) copy_next_ = in.cfg;
@@ -195,7 +196,7 @@ void Mimo::advance(const MimoIn& in) {
       for (int i = 0; i < 2 * p_; i++) e.ext[pol][h + i] = rb.s[pol][i];
       for (int i = 0; i < h; i++) history_[pol][i] = e.ext[pol][2 * p_ + i];
       for (int pick = 0; pick < 2; pick++)
-        for (int a = 0; a < 3; a++) e.raw[pick][a][pol] = rb.raw[pick][a][pol];
+        for (int a = 0; a < ROT_TAPS; a++) e.raw[pick][a][pol] = rb.raw[pick][a][pol];
     }
     pipe_.push_back(e);
     rot_pipe_.pop_front();
@@ -240,7 +241,7 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
       for (int i = 0; i < 2; i++)
         for (int o = 0; o < 2; o++) {
           u.err[i][o] = Cplx(in.ref[i][o].re - e.y[i][o].re, in.ref[i][o].im - e.y[i][o].im);
-          for (int a = 0; a < 3; a++) u.u[i][a][o] = e.u[i][a][o];
+          for (int a = 0; a < ROT_TAPS; a++) u.u[i][a][o] = e.u[i][a][o];
         }
       updates_.push_back(u);
     }
@@ -256,7 +257,7 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
       int j = j0 + i * p_ / 2;
       e.y[i][0] = out.eq.x[j];
       e.y[i][1] = out.eq.y[j];
-      for (int a = 0; a < 3; a++)
+      for (int a = 0; a < ROT_TAPS; a++)
         for (int pol = 0; pol < 2; pol++) e.u[i][a][pol] = eq_raw_[i][a][pol];
     }
   }
@@ -270,16 +271,16 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
   bool tracking = in.state == 3 || in.state == 4;
   for (Update& u : updates_) {
     if (u.cycle + 2 == c) {
-      // back-projection through taps C - 1, C and C + 1, then the gradient summed over them
-      Cplx eps[3][2][2];
+      // back-projection through taps C - ROT_SPAN to C + ROT_SPAN, then the gradient summed over them
+      Cplx eps[ROT_TAPS][2][2];
       const auto& bank = bank_[active_ ? 1 : 0];
-      for (int a = 0; a < 3; a++)
+      for (int a = 0; a < ROT_TAPS; a++)
         for (int i = 0; i < 2; i++)
           for (int q = 0; q < 2; q++) {
             int64_t re = 0;
             int64_t im = 0;
             for (int o = 0; o < 2; o++) {
-              const Cplx& g = bank[2 * o + q][centre_ - 1 + a];
+              const Cplx& g = bank[2 * o + q][centre_ - ROT_SPAN + a];
               re += g.re * u.err[i][o].re + g.im * u.err[i][o].im;
               im += g.re * u.err[i][o].im - g.im * u.err[i][o].re;
             }
@@ -289,7 +290,7 @@ void Mimo::rot_advance(const MimoIn& in, const MimoOut& out, uint64_t c) {
         for (int p = 0; p < 2; p++) {
           int64_t re = 0;
           int64_t im = 0;
-          for (int a = 0; a < 3; a++)
+          for (int a = 0; a < ROT_TAPS; a++)
             for (int i = 0; i < 2; i++) {
               re += eps[a][i][q].re * u.u[i][a][p].re + eps[a][i][q].im * u.u[i][a][p].im;
               im += eps[a][i][q].im * u.u[i][a][p].re - eps[a][i][q].re * u.u[i][a][p].im;

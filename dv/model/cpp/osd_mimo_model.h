@@ -13,6 +13,10 @@ namespace osd_model {
 
 constexpr int MAX_NTAPS = 21;
 
+// Rotator gradient taps, C - ROT_SPAN to C + ROT_SPAN
+constexpr int ROT_SPAN = 1;
+constexpr int ROT_TAPS = 2 * ROT_SPAN + 1;
+
 // osd_tr output beat, the input of osd_mimo
 struct TrBeat {
   Tag tag;
@@ -72,7 +76,7 @@ class Mimo {
     std::array<std::array<Cplx, 2 * MAX_P + MAX_NTAPS>, 2> ext{};  // extended samples per polarization
     bool computed = false;
     EqBeat eq;
-    Cplx raw[2][3][2];  // input samples under the gradient taps, [pick][tap][pol]
+    Cplx raw[2][ROT_TAPS][2];  // input samples under the gradient taps, [pick][tap][pol]
   };
 
   // beat in the rotator stages
@@ -80,7 +84,7 @@ class Mimo {
     uint64_t cycle = 0;  // accepted
     Tag tag;
     std::array<std::array<Cplx, 2 * MAX_P>, 2> s{};  // rotated samples per polarization
-    Cplx raw[2][3][2];
+    Cplx raw[2][ROT_TAPS][2];
   };
 
   // pairing buffer entry
@@ -88,14 +92,14 @@ class Mimo {
     bool valid = false;
     Tag tag;
     Cplx y[2][2];     // [pick][output pol]
-    Cplx u[2][3][2];  // [pick][tap][input pol]
+    Cplx u[2][ROT_TAPS][2];  // [pick][tap][input pol]
   };
 
   // rotator update in flight
   struct Update {
     uint64_t cycle = 0;  // reference valid
     Cplx err[2][2];
-    Cplx u[2][3][2];
+    Cplx u[2][ROT_TAPS][2];
     Cplx grad[2][2];
     uint32_t step = 0;
   };
@@ -129,7 +133,7 @@ class Mimo {
   bool last_epoch_ = false;
   std::array<std::array<Cplx, MAX_NTAPS>, 2> raw_history_{};
   std::deque<RotBeat> rot_pipe_;
-  Cplx eq_raw_[2][3][2];
+  Cplx eq_raw_[2][ROT_TAPS][2];
   std::array<Pair, 64> pairs_{};
   std::deque<Update> updates_;
 };
