@@ -156,6 +156,15 @@ that a transfer completes with zero wait states.
      - 1
      - level interrupt, OR of all enabled pending causes
 
+The channelizer delivers 6.25 GS/s per subcarrier and polarization, two
+samples per symbol at 3.125 GBd, so at ``P`` = 8 and 400 MHz a beat arrives
+in 97.7% of the cycles on average. The leaf's symbol clock is within
+±100 ppm of 3.125 GBd. A longer run of back-to-back beats than the elastic
+buffer of ``osd_tr`` absorbs overflows it, which is an elastic-buffer error
+(section 11.4). At +100 ppm the buffer absorbs a run of about
+``(4P - 3) / (2P * 10^-4)`` cycles (18,100 at ``P`` = 8) when the run
+starts with the buffer at its fullest in normal traffic.
+
 4 Frame format
 ==============
 
@@ -234,9 +243,25 @@ The X pilot of superframe symbol ``n`` (``n >= 64``, ``n % 32 == 0``) is
      - 16-bit signed dB, 8 fraction bits
      - ``osd_demap``, status, registers
 
-The channelizer model scales its samples so that the complex RMS of each
-polarization is about 90. The equalizer gain then brings the 16QAM grid to
-D = 128 with taps well inside their range.
+The receiver is specified for the input signal below, and the SNR of every
+figure stated for it has the definition given there.
+
+.. list-table:: Input signal
+   :header-rows: 1
+
+   * - Property
+     - Requirement
+   * - pulse
+     - root-raised cosine, roll-off 0.2 or more
+   * - channelizer filter
+     - matched root-raised cosine
+   * - level
+     - complex RMS of about 90 per polarization
+   * - SNR
+     - Es/N0 per polarization, Es the mean payload symbol energy
+
+The roll-off is bounded below because the clock-tone timing detector of
+``osd_tr`` needs the excess bandwidth. The equalizer gain brings the 16QAM grid to D = 128 with taps well inside their range.
 
 6 Lane beats and tags
 =====================
@@ -485,8 +510,10 @@ the context's next superframe boundary, when APPLY clears and the context's
 beat with ``sof`` set. A context that is OFF, or whose input watchdog has
 expired, copies its shadow set in the cycle after the write that sets APPLY.
 
-The slot table and the caps have their own APPLY bit. They are copied at the
-next decision for slot 0 of a round.
+The slot table and the caps have their own APPLY bit, ``TABLE_APPLY``. They
+are copied at the end of the last cycle of slot 15 - ``lead`` (cycle
+(16 - ``lead``) * ``slot_cycles`` - 1 of the round), so the decision for
+slot 0 uses them, and ``TABLE_APPLY`` reads 0 from the next cycle.
 
 10.2 Register map
 -----------------
@@ -620,6 +647,10 @@ resets the registers, so both are released at the same edge.
 * After reset every context is OFF with its reset values in both register
   sets, and the slot table and caps have their defaults.
 
+``rst_n`` abandons an open superframe without TLAST, closing beat or status
+record. Reset the consumer with the block, or let it take ``sof`` as the end
+of any open superframe.
+
 When ``rst_n`` rises close to a clock edge, the two synchronizers can resolve
 on different edges, so ``osd_regs`` may leave reset one cycle before or after
 the rest of the block. PREADY then follows the release of ``osd_regs``. No
@@ -652,13 +683,21 @@ other contexts.
      - ``DEMAP_LAT`` = 8
 
 The LLR beat of lane beat ``b`` therefore needs ``L + D`` later beats (7,
-13 and 25 at ``P`` of 8, 4 and 2) to have entered ``osd_cpr``, and it
-leaves ``TR_LAT + ROT_LAT + MIMO_LAT + CPR_LAT + 1 + DEMAP_LAT`` = 55 cycles
-after the input beat that completes them. The TLAST beat of a superframe and its status
-record follow the same rule, so they wait for the first ``L + D`` beats of
-the next superframe. Beats held in the lane when the input stops leave only
-when beats arrive again, and a beat that then finds no open superframe is
-not sent (``osd_demap`` unit document, section 7).
+13 and 25 at ``P`` of 8, 4 and 2) to have entered ``osd_cpr``. It leaves
+``TR_LAT - 5 + ROT_LAT + MIMO_LAT + CPR_LAT + 1 + DEMAP_LAT`` = 50 cycles
+after ``osd_tr`` emits lane beat ``b + L + D``. ``osd_tr`` emits at most one
+beat per cycle, in cycles with or without an input beat, whenever its buffer
+holds the samples of a complete beat (``osd_tr`` unit document, section
+5.2). With a symbol-clock offset a complete beat can therefore wait behind
+beats formed from samples already held. The buffer holds at most three
+complete beats, so a beat is emitted 5 to 7 cycles after the input beat
+that completes its samples, and the LLR beat of lane beat ``b`` leaves 55
+to 57 cycles after the input beat that completes lane beat ``b + L + D``.
+The TLAST beat of a superframe and its status record follow the same rule,
+so they wait for the first ``L + D`` beats of the next superframe. Beats
+held in the lane when the input stops leave only when beats arrive again,
+and a beat that then finds no open superframe is not sent (``osd_demap``
+unit document, section 7).
 
 14 Meetings on one resource
 ===========================

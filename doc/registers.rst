@@ -46,9 +46,11 @@ has the effect the consuming unit gives it.
 ^^^^^^^^^^^^^^^^^^
 
 The global page starts at 0x000. Only the slot table and the caps are
-shadowed. The other global controls act directly, because each unit reads
-them only when an event starts (a backoff, an acquisition window, a
-watchdog count or an estimator service). Reset values are those of the
+shadowed, and the other global controls act directly. ``ACQ_WINDOW``,
+``WATCHDOG`` and ``FOE_LIMIT`` are compared with their running counts, so a
+value below a count already reached ends the acquisition window, expires
+the watchdog or ends the estimator service at the next comparison.
+``BACKOFF`` is read when a backoff starts. Reset values are those of the
 default build.
 
 .. list-table:: Global registers
@@ -82,7 +84,7 @@ default build.
      - ``TABLE_APPLY``
      - W1S
      - 0
-     - copy the slot table and caps at the next decision for slot 0
+     - copy the slot table and caps for the next decision for slot 0
      - 0
    * - 0x010
      - ``SLOT_TABLE0``
@@ -364,9 +366,10 @@ shadow ``soft_reset`` clears. If ``soft_reset`` was set, ``reset_req[c]``
 is high for the one cycle after the copy. The shadow set itself keeps its
 other values, and no register of the page is changed by the context reset.
 
-The slot table and caps are copied to ``glb_cfg`` at the end of a cycle in
-which ``table_take`` is high and ``TABLE_APPLY`` is set, and
-``TABLE_APPLY`` clears then.
+``osd_ctx`` raises ``table_take`` in the copy cycle of section 10.1, the
+last cycle of slot 15 - ``lead``. When ``TABLE_APPLY`` is set in that cycle,
+``osd_regs`` copies the slot table and caps to ``glb_cfg`` at its end and
+clears ``TABLE_APPLY``.
 
 10.2.5 Interrupts
 ^^^^^^^^^^^^^^^^^
@@ -439,8 +442,8 @@ returns the register values at the start of its access cycle.
        from then on
    * - write to the slot table or caps while ``TABLE_APPLY`` is set
      - PSLVERR, nothing changes
-   * - write that sets ``TABLE_APPLY`` in a cycle with ``table_take``
-     - the copy waits for the next ``table_take``
+   * - write that sets ``TABLE_APPLY`` in the copy cycle of the slot table
+     - the copy waits for the same cycle of the next round
    * - interrupt cause and W1C of the same bit
      - the bit stays set
    * - write to ``INT_ENABLE`` and a cause in one cycle

@@ -226,9 +226,12 @@ has 31,496 payload dimensions, with ``B`` of 283,464 for QPSK and about
 the noise of the estimate at 13.9 dB is about 0.15% of ``g``. A change of
 modulation keeps ``G``, so a context that changes from QPSK to 16QAM starts
 with the gain measured in its QPSK superframes. The ``sof`` beat of a
-superframe takes ``T`` before the update of the previous superframe is made,
-so superframe ``n`` is demapped with the gain measured up to superframe
-``n - 2``. The update is formed against ``G`` itself, so this delay does
+superframe takes ``T`` from ``G`` of the cycle in which it arrives, and the
+update made by the last beat of the previous superframe is seen from nine
+cycles after that beat, so superframe ``n`` is demapped with the gain
+measured up to superframe ``n - 2``, or ``n - 1`` when its ``sof`` beat
+arrives nine or more cycles after the last beat of superframe ``n - 1``.
+The update is formed against ``G`` itself, so this delay does
 not affect the loop.
 
 4.4 Penalty breakdown
