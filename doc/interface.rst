@@ -261,7 +261,8 @@ figure stated for it has the definition given there.
      - Es/N0 per polarization, Es the mean payload symbol energy
 
 The roll-off is bounded below because the clock-tone timing detector of
-``osd_tr`` needs the excess bandwidth. The equalizer gain brings the 16QAM grid to D = 128 with taps well inside their range.
+``osd_tr`` needs the excess bandwidth. The equalizer gain brings the 16QAM
+grid to D = 128 with taps well inside their range.
 
 6 Lane beats and tags
 =====================
