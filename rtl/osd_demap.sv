@@ -490,7 +490,7 @@ module osd_demap
 
   assign m7        = meta_q[7];
   assign beat7     = m7.valid && !ctl.clear;
-  assign close_evt = ctl.clear || (wd_expired && !wd_q);
+  assign close_evt = ctl.clear || (wd_expired && !wd_q) || ctl.cma_entry;
   assign sf_snr    = $signed(sf_es_db - sf_ee_db);
   assign win_snr   = $signed(win_es_db - win_ee_db);
 
@@ -520,7 +520,8 @@ module osd_demap
         out_last  = m7.last;
         open_d    = !m7.last;
         end_d     = m7.last;
-      end else if (m7.sof && m7.track && m7.framed && !ctl.clear_pending) begin
+      end else if (m7.sof && m7.track && m7.framed && !ctl.clear_pending &&
+                   (ctl.state == LOCK_TRACK)) begin
         out_valid = 1'b1;
         out_sent  = 1'b1;
         open_d    = 1'b1;
@@ -580,7 +581,7 @@ module osd_demap
       cut8_q <= out_cut;
 
       sf_closed <= end_d;
-      hdr_miss <= end_d && (hdr_s7 < hdr_thr_s7);
+      hdr_miss <= end_d && framed_s7 && (hdr_s7 < hdr_thr_s7);
       snr_low <= end_d && (sf_snr < $signed(snr_thr_s7));
       if (end_d) begin
         snr <= sf_snr;
@@ -689,6 +690,17 @@ module osd_demap
   // no superframe opens while its context waits for a clear
   a_no_open_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q && ctl.clear_pending |=> !open_q);
+
+  // superframes open only in TRACK and end at every entry to CMA
+  a_open_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !open_q && (ctl.state != LOCK_TRACK) |=> !open_q);
+
+  a_cma_entry_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl.cma_entry |=> !open_q);
+
+  a_miss_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_miss |-> sf_closed && framed8_q);
 
   a_cut_beat_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -90,7 +90,8 @@ module osd_demap_acc
       win_es_q   <= '0;
     end else begin
       if (valid) begin
-        sf_framed_q  <= framed;
+        // framed only when every beat since the sof beat was framed
+        sf_framed_q  <= framed && (sof || sf_framed_q);
         sf_mod16_q   <= mod16;
         sf_snr_thr_q <= snr_thresh;
         sf_hdr_thr_q <= hdr_thresh;

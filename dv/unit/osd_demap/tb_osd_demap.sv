@@ -414,7 +414,7 @@ module tb_osd_demap_bench #(
     end else if (k >= 5 && arr[k-5].valid && !arr[k-5].dropped) begin
       beat_t a;
       a = arr[k-5];
-      m_acc.framed = a.framed;
+      m_acc.framed = a.framed && (a.sof || m_acc.framed);
       m_acc.mod16 = a.mod16;
       m_acc.snr_thr = a.snr_thr;
       m_acc.hdr_thr = a.hdr_thr;
@@ -482,7 +482,7 @@ module tb_osd_demap_bench #(
     end
 
     // stage 8 framing, outputs of cycle k + 1
-    close_evt = clr || (wd_expired && !m_wd_prev);
+    close_evt = clr || (wd_expired && !m_wd_prev) || ctl.cma_entry;
     m_wd_prev = wd_expired;
     beat7 = 0;
     if (k >= 7) begin
@@ -513,7 +513,8 @@ module tb_osd_demap_bench #(
         out_last = c7.last;
         end_d = c7.last;
         m_open = !c7.last;
-      end else if (c7.sof && c7.track && c7.framed && !ctl.clear_pending) begin
+      end else if (c7.sof && c7.track && c7.framed && !ctl.clear_pending &&
+                   ctl.state == LOCK_TRACK) begin
         out_v = 1;
         out_sent = 1;
         m_open = 1;
@@ -549,7 +550,7 @@ module tb_osd_demap_bench #(
       exp_end[k+1]       = 1;
       exp_end_cut[k+1]   = out_cut;
       exp_end_acc[k+1]   = a;
-      exp_end_hmiss[k+1] = a.hdr < a.hdr_thr;
+      exp_end_hmiss[k+1] = a.framed && (a.hdr < a.hdr_thr);
       exp_end_snr[k+1]   = osd_demap_ref::snr(a.es, a.ee);
       exp_end_slow[k+1]  = exp_end_snr[k+1] < a.snr_thr;
       m_snr_reg          = exp_end_snr[k+1];
@@ -647,6 +648,7 @@ module tb_osd_demap_bench #(
   // Stimulus
   // ---------------------------------------------------------------------------
   int beat_idx;
+  int unframed_at = -1;
   bit sf_track;
   bit sf_framed;
   bit epoch;
@@ -675,7 +677,7 @@ module tb_osd_demap_bench #(
     cpr_beat.tag.beat_idx  = 12'(beat_idx);
     cpr_beat.tag.sof       = beat_idx == 0;
     cpr_beat.tag.cfg_epoch = epoch;
-    cpr_beat.tag.framed    = sf_framed;
+    cpr_beat.tag.framed    = sf_framed && (beat_idx != unframed_at);
     cpr_beat.tag.track     = sf_track;
     cpr_beat.slip          = ($urandom_range(1, slip_div) == 1);
     cpr_beat.slip_repaired = cpr_beat.slip && ($urandom_range(0, 1) == 0);
@@ -756,6 +758,7 @@ module tb_osd_demap_bench #(
       ctl.snr_win_start = ($urandom_range(0, 2999) == 0);
       ctl.state         = (t >= 30000 && t < 30000 + 3 * BEATS) ? LOCK_OFF :
                           (t >= 12000 && t < 12000 + BEATS / 2) ? LOCK_CMA : LOCK_TRACK;
+      ctl.cma_entry     = (t == 12000);
       if (sf_closed && ctl.state == LOCK_OFF) n_off++;
       buf_error = ($urandom_range(0, 4999) == 0);
       // dense slips for two superframes saturate both slip counts
@@ -895,9 +898,105 @@ module tb_osd_demap_bench #(
       end
     end
 
+    // Loss of lock in mid superframe: the entry to CMA ends the open
+    // superframe with a closing beat at once, and sof beats still tagged
+    // track and framed open nothing until the context is back in TRACK.
+    // Variant 1 enters CMA one beat before the sof beat reaches stage 8.
+    for (int variant = 0; variant < 2; variant++) begin
+      int cuts;
+      int cut_at;
+      int sof_before;
+      int open_in_cma;
+      while (!(llr_open && beat_idx == ((variant == 0) ? BEATS / 2 : 7))) begin
+        @(negedge clk);
+        ctl.state         = LOCK_TRACK;
+        ctl.clear         = 1'b0;
+        ctl.clear_pending = 1'b0;
+        ctl.snr_win_start = 1'b0;
+        buf_error         = 1'b0;
+        sf_track          = 1'b1;
+        sf_framed         = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      cuts        = 0;
+      cut_at      = -1;
+      sof_before  = n_sof_sent;
+      open_in_cma = 0;
+      for (int t = 0; t < 2 * BEATS + 40; t++) begin
+        @(negedge clk);
+        ctl.state     = LOCK_CMA;
+        ctl.cma_entry = (t == 0);
+        sf_track      = 1'b1;
+        sf_framed     = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+        if (llr_open && t >= 1) open_in_cma++;
+        if (llr.tvalid && llr.tuser.cut) begin
+          cuts++;
+          cut_at = t;
+        end
+      end
+      // the closing beat of variant 0 is on the stream in the cycle after the entry
+      if (cuts != ((variant == 0) ? 1 : 0) || (variant == 0 && cut_at != 1) ||
+          n_sof_sent != sof_before || open_in_cma != 0) begin
+        errors++;
+        $display("tb_osd_demap p=%0d: CMA entry variant %0d cut %0d at %0d sof sent %0d open cycles %0d",
+                 P, variant, cuts, cut_at, n_sof_sent - sof_before, open_in_cma);
+      end
+    end
+
+    // A superframe is framed only when all of its beats were framed, and
+    // only a framed superframe counts a header miss. The threshold of 200
+    // makes every framed superframe a miss. Cases: sof beat unframed (frame
+    // lock found within the superframe), one later beat unframed, all framed.
+    for (int variant = 0; variant < 3; variant++) begin
+      int got;
+      bit got_framed;
+      bit got_miss;
+      while (beat_idx != BEATS - 12) begin
+        @(negedge clk);
+        ctl.state          = LOCK_TRACK;
+        ctx_cfg.hdr_thresh = 8'd200;
+        ctl.clear         = 1'b0;
+        ctl.clear_pending = 1'b0;
+        ctl.snr_win_start = 1'b0;
+        sf_track          = 1'b1;
+        sf_framed         = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      got = 0;
+      unframed_at = (variant == 0) ? 0 : (variant == 1) ? BEATS / 3 : -1;
+      // the status of the superframe before the case is skipped
+      for (int t = 0; t < BEATS + 40; t++) begin
+        @(negedge clk);
+        sf_track  = 1'b1;
+        sf_framed = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+        if (sts.tvalid) begin
+          got++;
+          got_framed = sts.tdata.framed;
+          got_miss   = sts.tdata.hdr_miss;
+        end
+      end
+      unframed_at = -1;
+      if (got != 2 || got_framed != (variant == 2) || got_miss != (variant == 2)) begin
+        errors++;
+        $display("tb_osd_demap p=%0d: framed variant %0d status %0d framed %b miss %b", P, variant,
+                 got, got_framed, got_miss);
+      end
+    end
+
     // drain
     for (int t = 0; t < 3000; t++) begin
       @(negedge clk);
+      ctx_cfg.hdr_thresh = 8'd100;
       ctl.clear = 1'b0;
       drive_beat(1'b1, 40);
       #1;
