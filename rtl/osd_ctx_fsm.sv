@@ -133,6 +133,7 @@ module osd_ctx_fsm
   logic [RUN_W-1:0] snr_run_next;
   logic [RUN_W-1:0] run_limit;
   logic             lost;
+  logic             miss_fail;
   logic             own_rsp;
   logic [      3:0] k_next;
 
@@ -154,6 +155,8 @@ module osd_ctx_fsm
     snr_run_next = evt.snr_low ? q.snr_run + 1'b1 : '0;
     lost         = evt.buf_error || evt.wd_expired ||
                    (evt.sf_closed && ((hdr_run_next >= run_limit) || (snr_run_next >= run_limit)));
+    miss_fail    = !q.framed && hdr_sf_miss && !(q.edge_flag && !q.edge_used) &&
+                   (q.miss_count >= 2'd1);
   end
 
   always_comb begin
@@ -247,6 +250,9 @@ module osd_ctx_fsm
       LOCK_SYNC: begin
         if (expire) begin
           go_fail = 1'b1;
+        end else if (evt.buf_error && !miss_fail) begin
+          // The flush dropped samples, so the frame position found so far is stale
+          go_cma = 1'b1;
         end else begin
           if (rpt.slot_done) begin
             if (mode == MODE_RDE) begin

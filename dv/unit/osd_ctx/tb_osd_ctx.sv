@@ -537,7 +537,10 @@ class osd_ctx_fsm_model;
         end
       end
       LOCK_SYNC: begin
+        bit miss_fail;
+        miss_fail = !framed && hdr_sf_miss && !(edge_flag && !edge_used) && miss >= 1;
         if (expire) go_fail = 1;
+        else if (evt.buf_error && !miss_fail) go_cma = 1;
         else begin
           bit fr;
           int unsigned dd_now;
@@ -1008,6 +1011,355 @@ module tb_osd_ctx_fsm_bench
 endmodule
 
 // -----------------------------------------------------------------------------
+// Lock bench: one context with osd_demap closing the loop, directed cases
+// -----------------------------------------------------------------------------
+// The context is walked to TRACK by reactive answers. Beats to osd_demap run
+// without gaps, carry the header only once frame lock is found, and take
+// their framed and track tags from the context, so the superframe that ends
+// first in TRACK was opened before frame lock. Elastic-buffer errors are then
+// sent in SYNC alone and beside an expiry, a header miss failure and a
+// passing SNR window.
+module tb_osd_ctx_lock_bench
+  import osd_pkg::*;
+#(
+    parameter osd_cfg_t CFG = '{nsc: 1, p: 4, ntaps: 7, slot_cycles: 2, lead: 3}
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int P = CFG.p;
+  localparam int BEATS = SF_SYMBOLS / P;
+  localparam int HDR_BEATS = HDR_SYMBOLS / P;
+
+  `include "osd_types.svh"
+
+  logic                      rst_n;
+  osd_glb_cfg_t              glb_cfg;
+  osd_ctx_cfg_t              ctx_cfg;
+  logic                      round_tick;
+  osd_lane_evt_t             evt;
+  osd_upd_rpt_t              rpt;
+  osd_foe_rsp_t              foe_rsp;
+  osd_sync_t                 sync;
+  logic                      hdr_sf_miss;
+  logic                      sing_done;
+  osd_ctx_ctl_t              ctl;
+  osd_cmd_t                  cmd;
+  logic                      foe_req;
+  logic                      sing_check;
+  osd_ctx_cnt_t              cnt;
+  logic                      lol;
+  logic          [NCO_W-1:0] foe_word;
+
+  osd_cpr_beat_t             cpr_beat;
+  osd_llr_axis_t             llr;
+  osd_sts_axis_t             sts;
+  logic                      sf_closed;
+  logic                      llr_open;
+  logic                      hdr_miss;
+  logic                      snr_low;
+  logic                      snr_win_done;
+  logic                      snr_win_pass;
+  logic signed   [SNR_W-1:0] snr;
+  logic          [CNT_W-1:0] slip_count;
+
+  osd_ctx_fsm #(
+      .CFG(CFG),
+      .CTX(0)
+  ) u_fsm (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .glb_cfg    (glb_cfg),
+      .ctx_cfg    (ctx_cfg),
+      .reset_req  (1'b0),
+      .round_tick (round_tick),
+      .evt        (evt),
+      .rpt        (rpt),
+      .foe_rsp    (foe_rsp),
+      .sync       (sync),
+      .hdr_sf_miss(hdr_sf_miss),
+      .hdr_shift  (2'b00),
+      .sing_done  (sing_done),
+      .sing_flag  (1'b0),
+      .ctl        (ctl),
+      .cmd        (cmd),
+      .foe_req    (foe_req),
+      .sing_check (sing_check),
+      .cnt        (cnt),
+      .lol        (lol),
+      .foe_word   (foe_word)
+  );
+
+  osd_demap #(
+      .CFG       (CFG),
+      .cpr_beat_t(osd_cpr_beat_t),
+      .llr_axis_t(osd_llr_axis_t),
+      .sts_axis_t(osd_sts_axis_t)
+  ) u_demap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_cfg     (ctx_cfg),
+      .ctl         (ctl),
+      .cnt         (cnt),
+      .buf_error   (evt.buf_error),
+      .wd_expired  (1'b0),
+      .cpr_beat    (cpr_beat),
+      .llr         (llr),
+      .sts         (sts),
+      .sf_closed   (sf_closed),
+      .llr_open    (llr_open),
+      .hdr_miss    (hdr_miss),
+      .snr_low     (snr_low),
+      .snr_win_done(snr_win_done),
+      .snr_win_pass(snr_win_pass),
+      .snr         (snr),
+      .slip_count  (slip_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reactive answers and beats
+  // ---------------------------------------------------------------------------
+  int cyc;
+  int beat_idx;
+  bit locked;
+  int sync_at;
+  int sing_left;
+  int foe_left;
+  int freq_left;
+  bit mask_win;
+  bit inj_buf_error;
+  bit inj_miss;
+  bit inj_win;
+
+  function automatic logic signed [SYM_W-1:0] qpsk(bit negative);
+    int v;
+    v = 384 + int'($urandom_range(0, 40)) - 20;
+    return SYM_W'(negative ? -v : v);
+  endfunction
+
+  // Inputs of one cycle from the outputs of the last, then the clock edge
+  task automatic step();
+    @(negedge clk);
+    round_tick = (cyc % (ROUND_SLOTS * CFG.slot_cycles)) == 0;
+    rpt        = '0;
+    foe_rsp    = '0;
+    sync       = '0;
+    sing_done  = 1'b0;
+
+    // engine reports below the CMA threshold
+    if (cyc % 8 == 0 && ctl.state inside {LOCK_CMA, LOCK_FOE, LOCK_SYNC, LOCK_TRACK}) begin
+      rpt.slot_done  = 1'b1;
+      rpt.updates    = 8'd16;
+      rpt.err_energy = '0;
+    end
+    if (sing_check) sing_left = 3;
+    else if (sing_left > 0 && --sing_left == 0) sing_done = 1'b1;
+    if (foe_req && foe_left == 0) foe_left = 5;
+    else if (foe_left > 0 && --foe_left == 0) begin
+      foe_rsp.valid = 1'b1;
+      foe_rsp.ok    = 1'b1;
+      foe_rsp.freq  = 32'h0123_4000;
+    end
+    if (cmd.apply_freq) freq_left = 4;
+    else if (freq_left > 0 && --freq_left == 0) rpt.freq_done = 1'b1;
+
+    // frame lock at a set point of the superframe after the entry to SYNC
+    if (ctl.state != LOCK_SYNC && ctl.state != LOCK_TRACK) locked = 1'b0;
+    if (ctl.state == LOCK_SYNC && !locked && beat_idx == sync_at) begin
+      sync.valid = 1'b1;
+      locked     = 1'b1;
+    end
+
+    // beat without gaps, header symbols only once frame lock is held
+    cpr_beat                 = '0;
+    cpr_beat.valid           = 1'b1;
+    cpr_beat.tag.beat_idx    = BEAT_IDX_W'(beat_idx);
+    cpr_beat.tag.sof         = beat_idx == 0;
+    cpr_beat.tag.framed      = locked;
+    cpr_beat.tag.track       = ctl.state == LOCK_TRACK;
+    for (int j = 0; j < P; j++) begin
+      int n;
+      n = beat_idx * P + j;
+      if (locked && beat_idx < HDR_BEATS) begin
+        cpr_beat.x[j].re = qpsk(osd_frame_pkg::HDR_X[n][1]);
+        cpr_beat.x[j].im = qpsk(osd_frame_pkg::HDR_X[n][0]);
+        cpr_beat.y[j].re = qpsk(osd_frame_pkg::HDR_Y[n][1]);
+        cpr_beat.y[j].im = qpsk(osd_frame_pkg::HDR_Y[n][0]);
+      end else begin
+        cpr_beat.x[j].re = qpsk($urandom_range(0, 1));
+        cpr_beat.x[j].im = qpsk($urandom_range(0, 1));
+        cpr_beat.y[j].re = qpsk($urandom_range(0, 1));
+        cpr_beat.y[j].im = qpsk($urandom_range(0, 1));
+      end
+    end
+    beat_idx = (beat_idx + 1) % BEATS;
+
+    evt              = '0;
+    evt.sf_closed    = sf_closed;
+    evt.hdr_miss     = hdr_miss;
+    evt.snr_low      = snr_low;
+    evt.llr_open     = llr_open;
+    evt.snr_win_done = (snr_win_done && !mask_win) || inj_win;
+    evt.snr_win_pass = (snr_win_pass && !mask_win) || inj_win;
+    evt.buf_error    = inj_buf_error;
+    hdr_sf_miss      = inj_miss;
+    inj_buf_error    = 1'b0;
+    inj_miss         = 1'b0;
+    inj_win          = 1'b0;
+    cyc++;
+  endtask
+
+  task automatic restart(int miss_limit, int lock_at);
+    rst_n                  = 1'b0;
+    glb_cfg                = '0;
+    glb_cfg.acq_window     = 16'hFFFF;
+    glb_cfg.backoff_base   = 8'd1;
+    glb_cfg.backoff_limit  = 4'd2;
+    ctx_cfg                = '0;
+    ctx_cfg.cma_thresh     = 16'd100;
+    ctx_cfg.cma_updates    = 12'd30;
+    ctx_cfg.dd_updates     = 12'd20;
+    ctx_cfg.miss_limit     = 4'(miss_limit);
+    ctx_cfg.snr_thresh     = 16'h0A00;
+    ctx_cfg.hdr_thresh     = 8'd100;
+    ctx_cfg.llr_scale_qpsk = 8'd40;
+    ctx_cfg.llr_scale_16qam = 8'd128;
+    {round_tick, hdr_sf_miss, sing_done, mask_win, inj_buf_error, inj_miss, inj_win} = '0;
+    rpt      = '0;
+    foe_rsp  = '0;
+    sync     = '0;
+    evt      = '0;
+    cpr_beat = '0;
+    {sing_left, foe_left, freq_left} = '0;
+    locked   = 1'b0;
+    sync_at  = lock_at;
+    beat_idx = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    ctx_cfg.enable = 1'b1;
+  endtask
+
+  task automatic run_to(osd_lock_e state, int limit, string what);
+    int t;
+    t = 0;
+    while (ctl.state != state && t < limit) begin
+      step();
+      t++;
+    end
+    if (ctl.state != state) begin
+      errors++;
+      $display("lock bench: %s, state %0d after %0d cycles", what, ctl.state, t);
+    end
+  endtask
+
+  task automatic expect_state(osd_lock_e state, bit entry, string what);
+    if (ctl.state != state || ctl.cma_entry != entry) begin
+      errors++;
+      $display("lock bench: %s, state %0d cma_entry %b, expected %0d %b", what, ctl.state,
+               ctl.cma_entry, state, entry);
+    end
+  endtask
+
+  // In SYNC with frame lock held and the SNR window running
+  task automatic to_window(int lock_at);
+    restart(4, lock_at);
+    run_to(LOCK_SYNC, 20000, "SYNC not reached");
+    mask_win = 1'b1;
+    while (!(u_fsm.q.win_run) && cyc < 400000) step();
+  endtask
+
+  initial begin
+    osd_ctx_cnt_t prev;
+    done   = 1'b0;
+    errors = 0;
+    cyc    = 0;
+
+    // The first superframe to end in TRACK began before frame lock, so it
+    // counts no header miss at any miss_limit
+    for (int limit = 0; limit < 2; limit++) begin
+      int ends;
+      restart(limit, 300);
+      run_to(LOCK_TRACK, 40000, "TRACK not reached");
+      ends = 0;
+      for (int t = 0; t < 3 * BEATS && ctl.state == LOCK_TRACK; t++) begin
+        step();
+        if (evt.sf_closed) begin
+          ends++;
+          if (evt.hdr_miss) begin
+            errors++;
+            $display("lock bench: miss_limit %0d, superframe end %0d in TRACK has a header miss",
+                     limit, ends);
+          end
+        end
+      end
+      $display("lock bench: miss_limit %0d, superframe ends in TRACK %0d, lol_count %0d", limit, ends,
+               cnt.lol_count);
+      if (ctl.state != LOCK_TRACK || ends < 2 || cnt.lol_count != 0) begin
+        errors++;
+        $display("lock bench: miss_limit %0d did not hold TRACK, state %0d", limit, ctl.state);
+      end
+    end
+
+    // Buffer error in SYNC after frame lock: entry to CMA, no loss of lock counted
+    to_window(40);
+    prev          = cnt;
+    inj_buf_error = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_CMA, 1'b1, "buffer error in SYNC");
+    if (cnt.lol_count != prev.lol_count || cnt.attempts != prev.attempts + 1) begin
+      errors++;
+      $display("lock bench: buffer error in SYNC counted lol %0d attempts %0d", cnt.lol_count,
+               cnt.attempts);
+    end
+
+    // beside a passing SNR window the buffer error wins
+    to_window(40);
+    prev          = cnt;
+    inj_buf_error = 1'b1;
+    inj_win       = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_CMA, 1'b1, "buffer error beside a window pass");
+    if (cnt.lock_count != prev.lock_count) begin
+      errors++;
+      $display("lock bench: window pass beside a buffer error counted a lock");
+    end
+
+    // an expiry in the same cycle wins
+    to_window(40);
+    while (!((cyc % (ROUND_SLOTS * CFG.slot_cycles)) == 0)) step();
+    glb_cfg.acq_window = 16'd1;
+    inj_buf_error      = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside an expiry");
+
+    // a second header miss before frame lock wins, the first one does not
+    restart(4, BEATS + 10);
+    run_to(LOCK_SYNC, 20000, "SYNC not reached");
+    inj_miss = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_SYNC, 1'b0, "first header miss");
+    inj_miss      = 1'b1;
+    inj_buf_error = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside a header miss failure");
+
+    $display("lock bench: errors %0d", errors);
+    @(negedge clk);
+    cpr_beat = '0;
+    rst_n    = 1'b0;
+    done     = 1'b1;
+  end
+
+endmodule
+
+// -----------------------------------------------------------------------------
 // Top
 // -----------------------------------------------------------------------------
 module tb_osd_ctx;
@@ -1020,8 +1372,8 @@ module tb_osd_ctx;
   localparam osd_cfg_t CFG_F = '{nsc: 4, p: 8, ntaps: 11, slot_cycles: 1, lead: 4};
 
   logic       clk;
-  logic [4:0] done;
-  int         errors[5];
+  logic [5:0] done;
+  int         errors[6];
 
   initial begin
     clk = 1'b0;
@@ -1075,6 +1427,12 @@ module tb_osd_ctx;
       .clk   (clk),
       .done  (done[4]),
       .errors(errors[4])
+  );
+
+  tb_osd_ctx_lock_bench u_lock (
+      .clk   (clk),
+      .done  (done[5]),
+      .errors(errors[5])
   );
 
   // cycle watchdog
