@@ -208,7 +208,9 @@ module osd_tr
   logic [WD_W-1:0] wd_next;
   logic            wd_expired_q;
 
-  assign wd_next = (wd_count_q == glb_cfg.watchdog_limit) ? wd_count_q : wd_count_q + 1'b1;
+  // A limit lowered below the running count expires in the next cycle
+  assign wd_next = (wd_count_q >= glb_cfg.watchdog_limit) ? glb_cfg.watchdog_limit :
+                   wd_count_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

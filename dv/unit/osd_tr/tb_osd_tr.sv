@@ -741,7 +741,7 @@ class tr_model #(
       wd_count   = 0;
       wd_expired = 0;
     end else begin
-      if (wd_count != s.wd_limit) wd_count++;
+      wd_count   = (wd_count + 1 < s.wd_limit) ? wd_count + 1 : s.wd_limit;
       wd_expired = (wd_count == s.wd_limit);
     end
     if (wd_expired && !wd_prev) wd_rises++;
@@ -1351,6 +1351,43 @@ module tb_osd_tr;
     run_cycle(flat_stim(LOCK_CMA, 0));
   endtask
 
+  // Input stops in TRACK and WATCHDOG is lowered below the running count
+  // after `quiet` cycles. The expiry must show in the cycle after the write.
+  task automatic watchdog_lowered(int old_limit, int new_limit, int quiet);
+    stim_t s;
+    int    seen_at;
+    for (int c = 0; c < 50; c++) begin
+      s = flat_stim(LOCK_TRACK, 1'b1);
+      s.wd_limit = old_limit;
+      run_cycle(s);
+    end
+    for (int c = 0; c < quiet; c++) begin
+      s = flat_stim(LOCK_TRACK, 1'b0);
+      s.wd_limit = old_limit;
+      run_cycle(s);
+    end
+    if (wd_expired) $fatal(1, "watchdog expired before the limit was lowered");
+    seen_at = -1;
+    for (int c = 0; c < 3000 && seen_at < 0; c++) begin
+      s = flat_stim(LOCK_TRACK, 1'b0);
+      s.wd_limit = new_limit;
+      run_cycle(s);
+      if (wd_expired) seen_at = c;
+    end
+    $display("  limit %0d to %0d after %0d quiet cycles: expiry %0d cycles after the write",
+             old_limit, new_limit, quiet, seen_at);
+    if (seen_at != 1) begin
+      errors++;
+      $display("ERROR cycle %0d: lowered watchdog limit expired after %0d cycles, expected 1", cycle,
+               seen_at);
+    end
+    for (int c = 0; c < 20; c++) begin
+      s = flat_stim(LOCK_TRACK, 1'b1);
+      s.wd_limit = new_limit;
+      run_cycle(s);
+    end
+  endtask
+
   task automatic centroid_directed();
     stim_t s;
     s     = base_stim(LOCK_OFF);
@@ -1583,6 +1620,10 @@ module tb_osd_tr;
     centroid_learning(20.0);
     $display("phase 9: clock offset learned from centroid reports alone, -20 ppm");
     centroid_learning(-20.0);
+
+    $display("phase 10: watchdog limit lowered below the running count");
+    watchdog_lowered(400, 50, 80);
+    watchdog_lowered(1000, 100, 300);
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("cycles %0d, beats compared %0d", cycle, beats_seen);
