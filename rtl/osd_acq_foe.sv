@@ -597,8 +597,10 @@ module osd_acq_foe
   a_grant_when_free :
   assert property (p_grant_when_free);
 
+  // FOE_LIMIT acts at once, so a lowered limit can fall under the age of a
+  // running service, which must then end or be lost in that cycle
   property p_within_limit;
-    @(posedge clk) disable iff (!rst_n) svc_on_q |-> (age_q <= limit);
+    @(posedge clk) disable iff (!rst_n) svc_on_q && (age_q >= limit) |-> svc_end || svc_lost;
   endproperty
   a_within_limit :
   assert property (p_within_limit);

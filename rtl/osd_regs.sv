@@ -601,16 +601,17 @@ module osd_regs
       psel
   ) && !access_done_q);
 
+  // Write data and strobes are defined in write transfers only
   a_apb_access_stable :
   assert property (@(posedge clk) disable iff (!rst_logic_n) psel && penable |-> $stable(
       paddr
   ) && $stable(
       pwrite
-  ) && $stable(
+  ) && (!pwrite || ($stable(
       pwdata
   ) && $stable(
       pstrb
-  ));
+  ))));
 
   a_table_apply_clears_at_copy :
   assert property (@(posedge clk) disable iff (!rst_logic_n) $fell(

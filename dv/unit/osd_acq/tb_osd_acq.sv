@@ -521,6 +521,33 @@ acq_model model;
     wait_rsp(foe_rsp_seen + 1, 2000);
     foe_req = '0;
     run(3);
+
+    // FOE_LIMIT written below the age of a running service ends it at once
+    for (int n = 0; n < 2; n++) begin
+      int write_at;
+      $display("[%0d] limit lowered in mid-service", cycle);
+      glb_cfg.foe_limit = 16'd2000;
+      foe_case(0, 0.02, 0, 12.0);
+      set_state(0, LOCK_FOE);
+      foe_req[0] = 1'b1;
+      run((n == 0) ? 20 : 120);
+      if (!(model.svc_on && model.svc_ctx == 0)) begin
+        $display("ERROR: context 0 not in service when the limit was lowered");
+        errors++;
+      end
+      glb_cfg.foe_limit = (n == 0) ? 16'd1 : 16'd8;
+      write_at = cycle;
+      wait_rsp(foe_rsp_seen + 1, 50);
+      if (last_rsp.ok || cycle - write_at > 2) begin
+        $display("ERROR: lowered limit ended the service after %0d cycles, ok %0d", cycle - write_at,
+                 last_rsp.ok);
+        errors++;
+      end
+      foe_req = '0;
+      set_state(0, LOCK_CMA);
+      run(3);
+    end
+    glb_cfg.foe_limit = 16'd2000;
   endtask
 
   // Quadrant turns of the quarter-circle table against the full circle

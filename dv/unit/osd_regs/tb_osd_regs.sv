@@ -48,9 +48,11 @@ endinterface
 // -----------------------------------------------------------------------------
 class apb_master;
   virtual osd_apb_if vif;
+  bit                wdata_moves;
 
   function new(virtual osd_apb_if vif);
-    this.vif = vif;
+    this.vif    = vif;
+    wdata_moves = 1'b0;
   endfunction
 
   function void idle();
@@ -64,7 +66,9 @@ class apb_master;
   endfunction
 
   // Setup from the next falling edge, access from the one after, then wait
-  // for pready and sample just before the rising edge that ends the transfer
+  // for pready and sample just before the rising edge that ends the transfer.
+  // With wdata_moves set a read drives new PWDATA in every cycle of its
+  // access phase, which APB allows because PWDATA is defined in writes only.
   task transfer(input bit write, input int unsigned addr, input int unsigned wdata,
                 input bit [3:0] strb, output int unsigned rdata, output bit err);
     @(negedge vif.clk);
@@ -77,10 +81,12 @@ class apb_master;
     vif.pprot   = 3'(addr);
     @(negedge vif.clk);
     vif.penable = 1'b1;
+    if (wdata_moves && !write) vif.pwdata = ~wdata;
     forever begin
       #4;
       if (vif.pready === 1'b1) break;
       @(negedge vif.clk);
+      if (wdata_moves && !write) vif.pwdata = $urandom;
     end
     rdata = vif.prdata;
     err   = vif.pslverr;
@@ -416,10 +422,12 @@ module tb_osd_regs;
       fail($sformatf("write 0x%03h pslverr %b expected %b", addr, err, expected));
   endtask
 
-  task automatic do_read(int unsigned addr);
+  task automatic do_read(int unsigned addr, bit wdata_moves = 1'b0);
     int unsigned rdata;
     bit          err;
+    master.wdata_moves = wdata_moves;
     master.transfer(1'b0, addr, 0, 4'h0, rdata, err);
+    master.wdata_moves = 1'b0;
     transfers++;
     if (!model.mapped(addr)) begin
       if (err !== 1'b1) fail($sformatf("read 0x%03h unmapped without pslverr", addr));
@@ -914,6 +922,9 @@ module tb_osd_regs;
     end
     check_outputs();
     check_all_reads();
+
+    // Reads with PWDATA changing between the setup and the access phase
+    foreach (model.offsets[i]) do_read(model.offsets[i], 1'b1);
 
     $display("%0d transfers, %0d refused, %0d shadow copies, %0d errors", transfers, refusals,
              model.copies, errors);
