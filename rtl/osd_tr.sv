@@ -220,8 +220,9 @@ module osd_tr
       wd_count_q   <= '0;
       wd_expired_q <= 1'b0;
     end else begin
+      // Held once expired, so a limit raised above the count does not end it
       wd_count_q   <= wd_next;
-      wd_expired_q <= wd_next == glb_cfg.watchdog_limit;
+      wd_expired_q <= wd_expired_q || (wd_next == glb_cfg.watchdog_limit);
     end
   end
 

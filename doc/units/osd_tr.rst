@@ -823,10 +823,13 @@ updated at the end of every cycle.
    if (in_beat.valid or ctl.state == LOCK_OFF or ctl.clear)
      WD = 0,  wd_expired = 0
    else
-     WD = min(WD + 1, watchdog_limit),  wd_expired = (WD' == watchdog_limit)
+     WD = min(WD + 1, watchdog_limit),
+     wd_expired = wd_expired or (WD' == watchdog_limit)
 
 With a limit of ``L`` and ``L`` consecutive cycles without a beat, the flag
-is high from the next cycle until the cycle after a beat arrives.
+is high from the next cycle until the cycle after a beat arrives. A limit
+lowered below ``WD`` expires the watchdog in the next cycle, and a limit
+raised while it is expired does not end the expiry.
 
 11 Latency and loop stability
 =============================
