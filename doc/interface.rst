@@ -340,14 +340,18 @@ superframe and reports in the status record. The formulas are given in the
      - closing beat of a superframe ended early
 
 A superframe is sent on the LLR stream when its first beat (``sof``) reaches
-``osd_demap`` with ``track`` and ``framed`` set in its tag. It is then sent
-whole, and TLAST marks its last beat (``beat_idx = 8192/P - 1``). A
-superframe whose first beat has ``track`` clear is not sent, so LLR output
-starts and stops on superframe boundaries.
+``osd_demap`` with ``track`` and ``framed`` set in its tag while the context
+is in TRACK. It is then sent whole, and TLAST marks its last beat
+(``beat_idx = 8192/P - 1``). A superframe whose first beat has ``track``
+clear, or reaches ``osd_demap`` after the context has left TRACK, is not
+sent, so LLR output starts and stops on superframe boundaries.
 
-A superframe that is being sent ends early when its context is cleared or
-its input watchdog expires (section 11.4). ``osd_demap`` then sends one
-closing beat with TLAST and ``cut`` set, ``payload`` zero and all LLRs zero.
+A superframe that is being sent ends early at every entry of its context to
+CMA, which includes every loss of lock, and when its input watchdog expires
+(section 11.4). ``osd_demap`` then sends one closing beat with TLAST and
+``cut`` set, ``payload`` zero and all LLRs zero, in the cycle after the
+event. No beat that ``osd_demap`` processes after the context has left TRACK
+goes out as part of a normal superframe.
 
 8 Status stream
 ===============
@@ -372,13 +376,13 @@ LLR stream. ``sts_tlast`` is high on every status beat.
      - lock state when the superframe ended (section 11.1)
    * - 19
      - ``framed``
-     - frame lock held for the superframe
+     - frame lock held for every beat of the superframe
    * - 20
      - ``cut``
      - superframe ended early
    * - 21
      - ``hdr_miss``
-     - header matches below the context's threshold
+     - ``framed`` set and header matches below the context's threshold
    * - 22
      - ``mod16``
      - modulation of the superframe
@@ -579,9 +583,16 @@ tag has ``framed`` set.
 
 Loss of lock is ``miss_limit`` consecutive superframes with a header miss,
 or as many with the SNR below ``snr_thresh``, or an elastic-buffer error, or
-the input watchdog. It sends the context to CMA. LLR output continues to the
-end of the superframe being sent, except after the watchdog, which ends it at
-once with a closing beat.
+the input watchdog. It sends the context to CMA. A loss of lock ends the
+superframe being sent at once with a closing beat, so no beat processed
+after the context has left TRACK goes out as part of a normal superframe.
+Only a superframe whose beats all had frame lock counts a header miss, so
+the first superframe to end after frame lock, which began before it, never
+counts one.
+
+An elastic-buffer error in SYNC also sends the context to CMA, because the
+flush drops input samples and the frame position found before it no longer
+holds. It is not counted as a loss of lock.
 
 A soft reset or a disable applied at a boundary clears the context when the
 superframe being sent on its LLR stream ends, or at once when none is being

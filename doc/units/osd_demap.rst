@@ -52,7 +52,8 @@ The ports are listed below.
        ``llr_scale_16qam``, ``snr_thresh``, ``hdr_thresh``
    * - ``ctl``
      - in
-     - lock state, ``clear``, ``clear_pending``, ``snr_win_start``
+     - lock state, ``clear``, ``clear_pending``, ``cma_entry``,
+       ``snr_win_start``
    * - ``cnt``
      - in
      - counters for the status record
@@ -352,8 +353,10 @@ Symbol ``n`` is payload when ``n >= 64`` and ``n mod 32 != 0``. The
 A header symbol (``n < 64``) of output X matches when its hard quadrant
 ``{x.re < 0, x.im < 0}`` equals ``HDR_X[n]``, and of output Y when it equals
 ``HDR_Y[n]``. The header count of a superframe is the number of matches over
-both outputs, 0 to 128, and the superframe has a header miss when the count
-is below ``hdr_thresh``.
+both outputs, 0 to 128, and the superframe has a header miss when it is
+framed (section 6.1) and the count is below ``hdr_thresh``. A superframe
+whose ``sof`` beat left ``osd_tr`` before frame lock is not framed, so the
+first superframe to end after frame lock never counts a miss.
 
 The slip count of a superframe counts its beats with ``slip`` set, saturating
 at 255, and the repair count its beats with ``slip_repaired`` set,
@@ -390,8 +393,11 @@ symbols of both outputs contribute. The superframe accumulators ``Ee``
 add every later valid beat up to the end of the superframe. The header count
 (8 bits), the slip count, the repair count and the saturation flag
 accumulate in the same way,
-and the thresholds, ``mod16`` and ``framed`` of the latest beat are kept with
-them.
+and the thresholds and ``mod16`` of the latest beat are kept with them. The
+superframe's ``framed`` flag is loaded from ``tag.framed`` of the beat with
+``sof`` set and cleared by every later valid beat with ``tag.framed`` clear,
+so it is set only when every beat of the superframe that reached stage 6 was
+framed.
 
 6.2 Logarithm
 -------------
@@ -432,8 +438,11 @@ window without a report.
 
 Framing is decided for each beat as it moves into stage 8, from the beat
 and the inputs of its stage 7 cycle. A beat with ``sof`` set, ``tag.track``
-and ``tag.framed`` set opens a superframe when none is open and
-``ctl.clear_pending`` is low. Every beat of an open superframe is sent, and
+and ``tag.framed`` set opens a superframe when none is open,
+``ctl.clear_pending`` is low and ``ctl.state`` is TRACK in that cycle. A
+``sof`` beat that reaches this stage after the context has left TRACK
+therefore opens nothing, even though its tags were set when it left
+``osd_tr``. Every beat of an open superframe is sent, and
 the beat with ``beat_idx = LAST`` is sent with TLAST and closes it. TUSER
 carries the payload bits, the beat's ``mod16``, ``sof`` and ``cut = 0``.
 
@@ -453,14 +462,17 @@ superframe is not sent.
 7.2 Closing beat
 ----------------
 
-When ``ctl.clear`` is high, or ``wd_expired`` is high while it was low in the
-previous cycle, in cycle ``c`` while a superframe is open, the LLR stream
-carries a closing beat in cycle ``c + 1``: TLAST and ``cut`` set, ``sof`` and
-``payload`` zero, all LLRs zero and ``mod16`` of the superframe. Beats of the
-superframe that are still in the pipeline are not sent. A clear in cycle ``c`` also
-drops every beat in the pipeline and the beat arriving in cycle ``c``, zeroes
-the accumulators and ``slip_count``, closes the short window and makes the
-next valid beat take the control set.
+When ``ctl.clear`` or ``ctl.cma_entry`` is high, or ``wd_expired`` is high
+while it was low in the previous cycle, in cycle ``c`` while a superframe is
+open, the LLR stream carries a closing beat in cycle ``c + 1``: TLAST and
+``cut`` set, ``sof`` and ``payload`` zero, all LLRs zero and ``mod16`` of the
+superframe. Beats of the superframe that are still in the pipeline are not
+sent. ``cma_entry`` is high at every entry to CMA, which includes every loss
+of lock, so together with the rule of section 7.1 no beat that reaches
+stage 8 after the context has left TRACK is sent as part of a normal
+superframe. A clear in cycle ``c`` also drops every beat in the pipeline and
+the beat arriving in cycle ``c``, zeroes the accumulators and ``slip_count``,
+closes the short window and makes the next valid beat take the control set.
 
 7.3 Superframe end and events
 -----------------------------
@@ -494,7 +506,8 @@ set. The fields are given below.
    * - ``state``
      - ``ctl.state`` in cycle ``e``
    * - ``framed``
-     - ``tag.framed`` of the superframe's last beat that reached stage 6
+     - every beat of the superframe that reached stage 6 had ``tag.framed``
+       set (section 6.1)
    * - ``cut``
      - ended by a closing beat
    * - ``hdr_miss``, ``hdr_matches``
@@ -527,5 +540,8 @@ The module asserts that TLAST is set only on a beat with ``beat_idx = LAST``
 or a closing beat, that a status beat follows only a superframe end, that
 every superframe end with the state not OFF is followed by a status beat,
 that no LLR beat is sent while no superframe is open, that no
-superframe opens in a cycle with ``ctl.clear_pending`` high, and that ``G``
-changes only at the end of a hold cycle or of a superframe end cycle.
+superframe opens in a cycle with ``ctl.clear_pending`` high or with
+``ctl.state`` other than TRACK, that no superframe is open in the cycle after
+``ctl.cma_entry``, that ``hdr_miss`` is raised only for a framed superframe,
+and that ``G`` changes only at the end of a hold cycle or of a superframe
+end cycle.
