@@ -357,6 +357,19 @@ window running, ``snr_win_pass`` enters TRACK. Otherwise
 ``snr_win_start`` is high again in the next cycle and the window keeps
 running.
 
+``evt[c].buf_error`` in SYNC is an entry to CMA, because the flush of the
+elastic buffer drops input samples and a frame position found before it no
+longer holds. It is not a loss of lock, so neither ``lol_count`` nor
+``lol[c]`` counts it. When several events meet in one cycle in SYNC, the
+state entered is decided in the order below.
+
+1. The expiry of section 4.3 enters BACKOFF.
+2. A header miss that fails the attempt enters BACKOFF.
+3. ``evt[c].buf_error`` enters CMA. No other rule of this section acts in
+   that cycle, so a frame lock, an edge retry, a window start or a window
+   pass of the same cycle is lost.
+4. A window that passes enters TRACK.
+
 4.7 TRACK
 ---------
 
@@ -369,6 +382,12 @@ reaches ``max(miss_limit, 1)``, or on ``evt[c].buf_error``, or when
 enters CMA. ``lol[c]`` is high in every cycle at whose end a loss of lock is
 counted, whether or not ``lol_count`` is saturated, and low in every other
 cycle. ``osd_regs`` raises the loss-of-lock interrupt from it.
+
+``osd_demap`` raises ``hdr_miss`` only for a superframe whose beats were all
+framed (``osd_demap`` unit document, section 5). The superframe that ends
+first after frame lock began before it, so it adds no miss at any
+``miss_limit``, and a superframe that is not framed sets the header run
+count to 0.
 
 4.8 Counters
 ------------
