@@ -826,7 +826,11 @@ updated at the end of every cycle.
      WD = min(WD + 1, watchdog_limit),  wd_expired = (WD' == watchdog_limit)
 
 With a limit of ``L`` and ``L`` consecutive cycles without a beat, the flag
-is high from the next cycle until the cycle after a beat arrives.
+is high from the next cycle until the cycle after a beat arrives. A limit
+written below the running count takes effect at the end of the first cycle
+in which ``glb_cfg`` shows it, when ``WD`` takes the new limit, so the flag
+is high from the next cycle. A raised limit lets ``WD`` count on from its
+value.
 
 11 Latency and loop stability
 =============================
@@ -1102,6 +1106,11 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
      - every output against the model, ``INTEG`` within 5 percent of the
        offset (about 172,000) and the timing error within a quarter sample
        of a whole sample after convergence
+   * - 10
+     - input stopped in TRACK, then ``watchdog_limit`` lowered from 400 to
+       50 after 80 cycles and from 1,000 to 100 after 300 cycles
+     - every output against the model, and ``wd_expired`` high in the
+       cycle after the one in which the lowered limit applies
 
 The results of the runs are given below.
 
@@ -1116,21 +1125,21 @@ The results of the runs are given below.
      - Integrator learned from centroids (phase 9, +20 and -20 ppm)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 175,704
+     - 175,844
      - -30.2 dB, -28.4 dB
      - 97.5 and 99.1 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 96.9 and 99.1 percent
      - pass
    * - ``P = 2`` (``+define+TB_P=2``)
-     - 312,207
+     - 312,345
      - -34.0 dB, -29.8 dB
      - 97.7 and 99.0 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 96.2 and 98.5 percent
      - pass
    * - ``P = 8`` (``+define+TB_P=8``)
-     - 105,717
+     - 105,857
      - -28.4 dB, -27.6 dB
      - 97.8 and 99.3 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
