@@ -133,6 +133,10 @@ specification, section 6.
      - out
      - 32
      - total NCO frequency word, registered
+   * - ``nco_epoch``
+     - out
+     - 3
+     - NCO epoch ``epoch`` of section 4.1, registered
    * - ``ted_parity``
      - out
      - 1
