@@ -215,6 +215,8 @@ module osd_cpr_phase
   // ---------------------------------------------------------------------------
   localparam int unsigned SU1 = 5;
   localparam int unsigned LEV1 = (LOGP < 1) ? LOGP : 1;
+  localparam int unsigned TIE_W = $clog2(2 * P + 1);
+  localparam psi_t TIE_STEP = psi_t'(1 << (PSI_W - 1));
 
   psi_t                 psi_last     [2];
   ang_t                 phi_last     [2];
@@ -222,7 +224,9 @@ module osd_cpr_phase
   logic                 unwrap_reset;
   psi_t  [P-1:0][2-1:0] u_psi;
   dsum_t [P-1:0][2-1:0] u_dsum;
+  logic  [P-1:0][2-1:0] u_tie;
   dsum_t [P-1:0][2-1:0] u1_dsum;
+  logic  [P-1:0][2-1:0] u1_tie;
   psi_t  [2-1:0]        u1_psi0;
   logic                 u1_init;
 
@@ -237,8 +241,10 @@ module osd_cpr_phase
     end
     for (int p = 0; p < 2; p++) begin
       u_dsum[0][p] = init_pending ? '0 : dsum_t'($signed(psi_t'(u_psi[0][p] - psi_last[p])));
+      u_tie[0][p]  = !init_pending && (psi_t'(u_psi[0][p] - psi_last[p]) == TIE_STEP);
       for (int j = 1; j < P; j++) begin
         u_dsum[j][p] = dsum_t'($signed(psi_t'(u_psi[j][p] - u_psi[j-1][p])));
+        u_tie[j][p]  = psi_t'(u_psi[j][p] - u_psi[j-1][p]) == TIE_STEP;
       end
     end
     for (int l = 0; l < LEV1; l++) begin
@@ -266,6 +272,7 @@ module osd_cpr_phase
 
   always_ff @(posedge clk) begin
     u1_dsum <= u_dsum;
+    u1_tie  <= u_tie;
     u1_init <= init_pending;
     for (int p = 0; p < 2; p++) u1_psi0[p] <= u_psi[0][p];
   end
@@ -274,18 +281,25 @@ module osd_cpr_phase
   // Remaining prefix levels
   // ---------------------------------------------------------------------------
   dsum_t [P-1:0][2-1:0] u2_dsum;
+  logic [TIE_W-1:0] u2_ties;
   psi_t [2-1:0] u2_psi0;
   logic u2_init;
 
   always_ff @(posedge clk) begin
     dsum_t [P-1:0][2-1:0] acc;
+    logic [TIE_W-1:0] ties;
     acc = u1_dsum;
     for (int l = LEV1; l < LOGP; l++) begin
       for (int j = P - 1; j >= (1 << l); j--) begin
         for (int p = 0; p < 2; p++) acc[j][p] = acc[j][p] + acc[j-(1<<l)][p];
       end
     end
+    ties = '0;
+    for (int j = 0; j < P; j++) begin
+      for (int p = 0; p < 2; p++) ties = ties + TIE_W'(u1_tie[j][p]);
+    end
     u2_dsum <= acc;
+    u2_ties <= ties;
     u2_psi0 <= u1_psi0;
     u2_init <= u1_init;
   end
@@ -323,7 +337,8 @@ module osd_cpr_phase
   always_ff @(posedge clk) begin
     u3_phi   <= u_phi;
     u3_init  <= u2_init;
-    u3_total <= u2_dsum[P-1][0] + u2_dsum[P-1][1];
+    // Every tie entered the sums as -2^13, so adding 2^13 per tie leaves it out of T
+    u3_total <= u2_dsum[P-1][0] + u2_dsum[P-1][1] + (dsum_t'(u2_ties) <<< (PSI_W - 1));
     for (int j = 0; j < P; j++) begin
       for (int p = 0; p < 2; p++) begin
         logic [9:0] idx;

@@ -84,6 +84,7 @@ module tb_osd_cpr;
     int       psi[P][2];
     bit       init;
     int       dsum[P][2];
+    int       freq_sum;
     int       phi[P][2];
     int       total;
     cplx_t    ref_rot[2][2];
@@ -168,6 +169,7 @@ module tb_osd_cpr;
     expect_t dline           [   $];
     longint  out_seq;
     int      unwrap_checks;
+    int      ties;
 
     function new();
       for (int i = 0; i < 1024; i++)
@@ -449,8 +451,10 @@ module tb_osd_cpr;
       jobs.push_back(jb);
     endfunction
 
+    // A tie, a raw step of exactly 2^13, is taken as -2^13 and adds nothing to T
     function void step_unwrap1(inout job_t jb);
       jb.init = init_pending;
+      jb.freq_sum = 0;
       for (int p = 0; p < 2; p++) begin
         int acc;
         acc = 0;
@@ -461,6 +465,8 @@ module tb_osd_cpr;
           if (j == 0 && init_pending) d = 0;
           acc += d;
           jb.dsum[j][p] = acc;
+          if (d == -8192) ties++;
+          else jb.freq_sum += d;
         end
         psi_last[p] = jb.psi[P-1][p];
       end
@@ -468,7 +474,7 @@ module tb_osd_cpr;
     endfunction
 
     function void step_unwrap3(inout job_t jb);
-      jb.total = jb.dsum[P-1][0] + jb.dsum[P-1][1];
+      jb.total = wrap_signed(jb.freq_sum, 17);
       for (int p = 0; p < 2; p++) begin
         int b;
         b = jb.init ? jb.psi[0][p] : phi_last[p];
@@ -856,6 +862,12 @@ module tb_osd_cpr;
     real ev_step;
     bit  ev_active;
 
+    // Carrier steps of pi/4, up and down in turn, after runs of 1 to
+    // tie_run symbols, which the phase search sees as steps of exactly pi/4
+    int tie_run;
+    int tie_left;
+    bit tie_high;
+
     // Symbol-spaced crosstalk, taps d = -1, 0, +1 as xt[d + 1][p][q]
     bit xt_on;
     bit xt_primed;
@@ -971,6 +983,14 @@ module tb_osd_cpr;
         ev_k++;
         if (ev_k == ev_n) ev_active = 1'b0;
       end
+      if (tie_run > 0) begin
+        if (tie_left == 0) begin
+          phase += tie_high ? -3.14159265358979 / 4.0 : 3.14159265358979 / 4.0;
+          tie_high = !tie_high;
+          tie_left = $urandom_range(1, tie_run);
+        end
+        tie_left--;
+      end
       c = $cos(phase);
       s = $sin(phase);
       x.re = cpr_model::sat(longint'($rtoi($floor(mr[0] * c - mi[0] * s + noise * gauss() + 0.5))),
@@ -1018,6 +1038,9 @@ module tb_osd_cpr;
   real       lane_ref       [P];
   int        tap_checks;
   bit        identity_due;
+  bit        ft_hold_on;
+  logic signed [NCO_W-1:0] ft_hold;
+  int        ft_moves;
 
   function automatic void fail(string msg);
     errors++;
@@ -1107,6 +1130,7 @@ module tb_osd_cpr;
   function automatic void check_outputs();
     if (ft_word !== NCO_W'(model.ft))
       fail($sformatf("ft_word %0d, expected %0d", ft_word, model.ft));
+    if (ft_hold_on && ft_word !== ft_hold) ft_moves++;
     ft_checks++;
     check_refs();
     check_beat();
@@ -1564,6 +1588,41 @@ module tb_osd_cpr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Unwrapper ties
+  // ---------------------------------------------------------------------------
+  // 16QAM without noise, frequency offset or phase noise, window 1, so every
+  // raw step of the estimate is 0 or a tie. The carrier toggles between two
+  // phases pi/4 apart, within beats and across beat edges and gaps, and
+  // ft_word must hold its value from the clear on.
+  task automatic tie_phase();
+    int ties_start;
+    cur.clear = 1'b1;
+    drive_cycle(1'b1);
+    framed = 0;
+    cur.state = LOCK_TRACK;
+    gap_prob = 8;
+    chan.mix = 0.0;
+    chan.noise = 0.0;
+    chan.pn_sigma = 0.0;
+    chan.freq = 0.0;
+    chan.phase = 0.0;
+    chan.tie_run = 24;
+    chan.tie_left = 16;
+    chan.tie_high = 1'b0;
+    set_cfg(1'b1, 1, 8, 7);
+    ties_start = model.ties;
+    ft_hold = '0;
+    ft_moves = 0;
+    ft_hold_on = 1'b1;
+    run_beats(800, -20.0);
+    ft_hold_on = 1'b0;
+    chan.tie_run = 0;
+    $display("  %0d ties, ft_word moved in %0d cycles", model.ties - ties_start, ft_moves);
+    if (model.ties - ties_start < 200) fail("too few ties in the tie phase");
+    if (ft_moves != 0) fail("ft_word moved with the ties");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   initial begin
@@ -1596,6 +1655,8 @@ module tb_osd_cpr;
     pilot_check_on = 0;
     pilots_seen = 0;
     pilots_match = 0;
+    ft_hold_on = 1'b0;
+    ft_moves = 0;
     framed = 0;
     epoch = 0;
     cur.valid = 1'b0;
@@ -1764,6 +1825,10 @@ module tb_osd_cpr;
     // Look-ahead repair, 16QAM with the carrier near the estimator's wrap
     $display("phase 11: slip repair");
     phase_repair();
+
+    // Ties of the unwrapper must not move the frequency integrator
+    $display("phase 12: unwrapper ties");
+    tie_phase();
 
     repeat (LAT + 30) drive_cycle(1'b0);
 
