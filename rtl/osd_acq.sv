@@ -25,10 +25,11 @@ module osd_acq
     output osd_foe_rsp_t               foe_rsp,
 
     // Header search
-    input  cpr_beat_t [CFG.nsc-1:0]      cpr_beat,
-    output osd_sync_t [CFG.nsc-1:0]      sync,
-    output logic      [CFG.nsc-1:0]      hdr_sf_miss,
-    output logic      [CFG.nsc-1:0][1:0] hdr_shift,
+    input  cpr_beat_t [CFG.nsc-1:0]                  cpr_beat,
+    input  logic      [CFG.nsc-1:0][NCO_EPOCH_W-1:0] nco_epoch,
+    output osd_sync_t [CFG.nsc-1:0]                  sync,
+    output logic      [CFG.nsc-1:0]                  hdr_sf_miss,
+    output logic      [CFG.nsc-1:0][            1:0] hdr_shift,
 
     // Singularity check
     input  osd_upd_rpt_t [CFG.nsc-1:0] rpt,
@@ -50,6 +51,7 @@ module osd_acq
         .sync_thresh(ctx_cfg[c].sync_thresh),
         .ctl        (ctl[c]),
         .cpr_beat   (cpr_beat[c]),
+        .nco_epoch  (nco_epoch[c]),
         .sync       (sync[c]),
         .shift      (hdr_shift[c]),
         .sf_miss    (hdr_sf_miss[c])

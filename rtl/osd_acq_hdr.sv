@@ -20,6 +20,9 @@ module osd_acq_hdr
     input  cpr_beat_t    cpr_beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Acquisition-word writes of the context, from osd_tr
+    input logic [NCO_EPOCH_W-1:0] nco_epoch,
+
     output osd_sync_t       sync,
     output logic      [1:0] shift,
     output logic            sf_miss
@@ -71,23 +74,28 @@ module osd_acq_hdr
   // ---------------------------------------------------------------------------
   // Search control
   // ---------------------------------------------------------------------------
-  logic              in_sync_q;
-  logic              done_q;
-  logic              restart;
-  logic              active;
-  logic              flush;
-  logic              accept;
-  logic              report;
-  logic              fire;
-  logic              fire_sync;
-  logic [FILL_W-1:0] fill_q;
-  logic [MISS_W-1:0] miss_q;
-  logic [MISS_W-1:0] miss_next;
+  logic                   in_sync_q;
+  logic [NCO_EPOCH_W-1:0] epoch_q;
+  logic                   current;
+  logic                   done_q;
+  logic                   restart;
+  logic                   active;
+  logic                   flush;
+  logic                   accept;
+  logic                   report;
+  logic                   fire;
+  logic                   fire_sync;
+  logic [     FILL_W-1:0] fill_q;
+  logic [     MISS_W-1:0] miss_q;
+  logic [     MISS_W-1:0] miss_next;
 
-  assign restart = (ctl.state == LOCK_SYNC) && !in_sync_q;
+  // A new acquisition word restarts an open search, so that neither the
+  // window nor the miss count holds beats of two words
+  assign current = cpr_beat.tag.nco_epoch == nco_epoch;
+  assign restart = (ctl.state == LOCK_SYNC) && (!in_sync_q || (!done_q && nco_epoch != epoch_q));
   assign active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && (restart || !done_q);
   assign flush   = !active || restart;
-  assign accept  = active && cpr_beat.valid;
+  assign accept  = active && cpr_beat.valid && current;
   assign report  = sync.valid || (shift != 2'b00);
 
   always_comb begin
@@ -97,12 +105,14 @@ module osd_acq_hdr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_sync_q <= 1'b0;
+      epoch_q   <= '0;
       done_q    <= 1'b0;
       fill_q    <= '0;
       miss_q    <= '0;
       sf_miss   <= 1'b0;
     end else begin
       in_sync_q <= (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry;
+      epoch_q   <= nco_epoch;
       sf_miss   <= 1'b0;
 
       if (!active) begin
@@ -397,6 +407,23 @@ module osd_acq_hdr
   endproperty
   a_done_silent :
   assert property (p_done_silent);
+
+  logic [NCO_EPOCH_W-1:0] chk_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_epoch_q <= '0;
+    end else if (accept) begin
+      chk_epoch_q <= cpr_beat.tag.nco_epoch;
+    end
+  end
+
+  property p_one_epoch;
+    @(posedge clk) disable iff (!rst_n)
+    (accept && !restart && fill_q != '0) |-> cpr_beat.tag.nco_epoch == chk_epoch_q;
+  endproperty
+  a_one_epoch :
+  assert property (p_one_epoch);
 `endif
 
 endmodule

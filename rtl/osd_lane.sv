@@ -50,6 +50,7 @@ module osd_lane
   output osd_lane_evt_t           evt,
   output logic                    framed,
   output logic [NCO_W-1:0]        nco_word,
+  output logic [NCO_EPOCH_W-1:0]  nco_epoch,
   output logic                    ted_parity,
   output logic [CNT_W-1:0]        slip_count
 );
@@ -83,6 +84,7 @@ module osd_lane
     .wd_expired (wd_expired),
     .framed     (framed),
     .nco_word   (nco_word),
+    .nco_epoch  (nco_epoch),
     .ted_parity (ted_parity)
   );
 

@@ -84,6 +84,7 @@ module osd_top
   logic [CFG.nsc-1:0]           sing_done;
   logic [CFG.nsc-1:0]           sing_flag;
   logic [CFG.nsc-1:0][NCO_W-1:0] foe_word;
+  logic [CFG.nsc-1:0][NCO_EPOCH_W-1:0] nco_epoch;
 
   osd_win_t [CFG.nsc-1:0]       win;
   osd_dd_ref_t [CFG.nsc-1:0]    dd_ref;
@@ -142,6 +143,7 @@ module osd_top
       .evt       (evt[lane]),
       .framed    (framed),
       .nco_word  (nco_word),
+      .nco_epoch (nco_epoch[lane]),
       .ted_parity(ted_parity[lane]),
       .slip_count(slip_count)
     );
@@ -206,6 +208,7 @@ module osd_top
     .eq_beat    (eq_beat),
     .foe_rsp    (foe_rsp),
     .cpr_beat   (cpr_beat),
+    .nco_epoch  (nco_epoch),
     .sync       (sync),
     .hdr_sf_miss(hdr_sf_miss),
     .hdr_shift  (hdr_shift),

@@ -36,12 +36,13 @@ module osd_tr
     output tr_beat_t tr_beat,
 
     // Events and status
-    output logic             sf_boundary,
-    output logic             buf_error,
-    output logic             wd_expired,
-    output logic             framed,
-    output logic [NCO_W-1:0] nco_word,
-    output logic             ted_parity
+    output logic                   sf_boundary,
+    output logic                   buf_error,
+    output logic                   wd_expired,
+    output logic                   framed,
+    output logic [      NCO_W-1:0] nco_word,
+    output logic [NCO_EPOCH_W-1:0] nco_epoch,
+    output logic                   ted_parity
 );
 
   localparam int unsigned NS = 2 * CFG.p;
@@ -115,7 +116,8 @@ module osd_tr
       .ft_word  (ft_word),
       .in_beat  (in_beat),
       .rot_beat (rot_beat),
-      .nco_word (nco_word)
+      .nco_word (nco_word),
+      .nco_epoch(nco_epoch)
   );
 
   // ---------------------------------------------------------------------------

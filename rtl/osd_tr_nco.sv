@@ -26,7 +26,8 @@ module osd_tr_nco
     output rot_beat_t rot_beat,
 
     // Status
-    output logic [NCO_W-1:0] nco_word
+    output logic [      NCO_W-1:0] nco_word,
+    output logic [NCO_EPOCH_W-1:0] nco_epoch
 );
 
   localparam int unsigned NS = 2 * CFG.p;
@@ -74,7 +75,8 @@ module osd_tr_nco
     end
   end
 
-  assign nco_word = word_q;
+  assign nco_word  = word_q;
+  assign nco_epoch = epoch_q;
 
   // ---------------------------------------------------------------------------
   // Sample offsets k * F in two adder stages

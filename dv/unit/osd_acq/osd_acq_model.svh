@@ -43,6 +43,7 @@ class acq_model;
   bit        done      [];
   int        fill      [];
   int        miss      [];
+  int        epoch_last[];   // nco_epoch of the previous cycle
   int        sync_thresh[];  // header matches to pass, of 64, per context
   hdr_item_t hq        []    [$];
 
@@ -86,6 +87,7 @@ class acq_model;
     done       = new[nsc];
     fill       = new[nsc];
     miss       = new[nsc];
+    epoch_last = new[nsc];
     sync_thresh = new[nsc];
     foreach (sync_thresh[c]) sync_thresh[c] = 48;
     hq         = new[nsc];
@@ -191,7 +193,7 @@ class acq_model;
     end
   endfunction
 
-  function void hdr_step(int c, longint now, osd_ctx_ctl_t ctl, osd_cpr_beat_t beat);
+  function void hdr_step(int c, longint now, osd_ctx_ctl_t ctl, osd_cpr_beat_t beat, int epoch);
     bit sync_now;
     bit report;
     bit is_sync;
@@ -211,10 +213,11 @@ class acq_model;
     end
     if (is_sync) done[c] = 1;
 
-    restart = (ctl.state == LOCK_SYNC) && !in_sync[c];
+    // Only beats of the current epoch, and a new epoch restarts an open search
+    restart = (ctl.state == LOCK_SYNC) && (!in_sync[c] || (!done[c] && epoch != epoch_last[c]));
     active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && (restart || !done[c]);
     flush   = !active || restart;
-    accept  = active && beat.valid;
+    accept  = active && beat.valid && (int'(beat.tag.nco_epoch) == epoch);
 
     if (flush) begin
       hq[c].delete();
@@ -258,6 +261,7 @@ class acq_model;
       done[c] = 0;
     end
     in_sync[c] = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry;
+    epoch_last[c] = epoch;
 
     // An evaluation due next cycle can no longer be dropped
     if (hq[c].size() > 0 && hq[c][0].due == now + 1) begin
@@ -548,14 +552,15 @@ class acq_model;
   // ---------------------------------------------------------------------------
   function void step(longint now, osd_glb_cfg_t glb, osd_ctx_ctl_t [NSC-1:0] ctl_in,
                      logic [NSC-1:0] req_in, osd_eq_beat_t [NSC-1:0] eq_in,
-                     osd_cpr_beat_t [NSC-1:0] cpr_in, osd_upd_rpt_t [NSC-1:0] rpt_in,
+                     osd_cpr_beat_t [NSC-1:0] cpr_in,
+                     logic [NSC-1:0][NCO_EPOCH_W-1:0] epoch_in, osd_upd_rpt_t [NSC-1:0] rpt_in,
                      logic [NSC-1:0] check_in);
     bit kill[];
     osd_eq_beat_t beats_in[];
     kill = new[nsc];
     beats_in = new[nsc];
     for (int c = 0; c < nsc; c++) begin
-      hdr_step(c, now, ctl_in[c], cpr_in[c]);
+      hdr_step(c, now, ctl_in[c], cpr_in[c], int'(epoch_in[c]));
       kill[c] = ctl_in[c].clear || ctl_in[c].cma_entry || !req_in[c]
                 || !(ctl_in[c].state == LOCK_CMA || ctl_in[c].state == LOCK_FOE);
       beats_in[c] = eq_in[c];

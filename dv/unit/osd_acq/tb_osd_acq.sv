@@ -29,22 +29,23 @@ module tb_osd_acq;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                         clk;
-  logic                         rst_n;
-  osd_glb_cfg_t                 glb_cfg;
-  osd_ctx_cfg_t  [NSC-1:0]      ctx_cfg;
-  osd_ctx_ctl_t  [NSC-1:0]      ctl;
-  logic          [NSC-1:0]      foe_req;
-  osd_eq_beat_t  [NSC-1:0]      eq_beat;
-  osd_foe_rsp_t                 foe_rsp;
-  osd_cpr_beat_t [NSC-1:0]      cpr_beat;
-  osd_sync_t     [NSC-1:0]      sync;
-  logic          [NSC-1:0]      hdr_sf_miss;
-  logic          [NSC-1:0][1:0] hdr_shift;
-  osd_upd_rpt_t  [NSC-1:0]      rpt;
-  logic          [NSC-1:0]      sing_check;
-  logic          [NSC-1:0]      sing_done;
-  logic          [NSC-1:0]      sing_flag;
+  logic                                     clk;
+  logic                                     rst_n;
+  osd_glb_cfg_t                             glb_cfg;
+  osd_ctx_cfg_t  [NSC-1:0]                  ctx_cfg;
+  osd_ctx_ctl_t  [NSC-1:0]                  ctl;
+  logic          [NSC-1:0]                  foe_req;
+  osd_eq_beat_t  [NSC-1:0]                  eq_beat;
+  osd_foe_rsp_t                             foe_rsp;
+  osd_cpr_beat_t [NSC-1:0]                  cpr_beat;
+  logic          [NSC-1:0][NCO_EPOCH_W-1:0] nco_epoch;
+  osd_sync_t     [NSC-1:0]                  sync;
+  logic          [NSC-1:0]                  hdr_sf_miss;
+  logic          [NSC-1:0][            1:0] hdr_shift;
+  osd_upd_rpt_t  [NSC-1:0]                  rpt;
+  logic          [NSC-1:0]                  sing_check;
+  logic          [NSC-1:0]                  sing_done;
+  logic          [NSC-1:0]                  sing_flag;
 
   osd_acq #(
       .CFG       (CFG),
@@ -60,6 +61,7 @@ module tb_osd_acq;
       .eq_beat    (eq_beat),
       .foe_rsp    (foe_rsp),
       .cpr_beat   (cpr_beat),
+      .nco_epoch  (nco_epoch),
       .sync       (sync),
       .hdr_sf_miss(hdr_sf_miss),
       .hdr_shift  (hdr_shift),
@@ -95,6 +97,8 @@ acq_model model;
     int                    rot_y;
     int                    err_pct;
     int                    err_count;  // first header symbols sent in the opposite quadrant
+    int                    epoch;      // nco_epoch tag of the beats
+    int                    current;    // beats sent with the lane's current epoch
     logic [BEAT_IDX_W-1:0] beat_idx;
     logic [BEAT_IDX_W-1:0] beat0;
     real                   beat_prob;
@@ -145,6 +149,8 @@ acq_model model;
     if ($urandom_range(9999) < int'(hs[c].beat_prob * 10000.0)) begin
       cpr_beat[c].valid = 1'b1;
       cpr_beat[c].tag.beat_idx = hs[c].beat_idx;
+      cpr_beat[c].tag.nco_epoch = NCO_EPOCH_W'(hs[c].epoch);
+      if (NCO_EPOCH_W'(hs[c].epoch) == nco_epoch[c]) hs[c].current++;
       for (int i = 0; i < P; i++) begin
         logic [1:0] leaf_x;
         logic [1:0] leaf_y;
@@ -220,7 +226,7 @@ acq_model model;
       drive_cpr(c);
       drive_eq(c);
     end
-    model.step(cycle, glb_cfg, ctl, foe_req, eq_beat, cpr_beat, rpt, sing_check);
+    model.step(cycle, glb_cfg, ctl, foe_req, eq_beat, cpr_beat, nco_epoch, rpt, sing_check);
     @(negedge clk);
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired at cycle %0d", cycle);
@@ -396,6 +402,70 @@ acq_model model;
       run(4);
     end
     set_sync_thresh(0, 48);
+    test_stale_epoch();
+  endtask
+
+  // Beats derotated with an earlier acquisition word carry a header, which
+  // must be neither found nor counted toward a miss
+  task automatic test_stale_epoch();
+    int syncs;
+    int misses;
+    int stale_at;
+    $display("[%0d] header in beats of an earlier word", cycle);
+    header_case(0, 1, 2, 1, 0, 0);
+    hs[0].epoch = 0;
+    nco_epoch[0] = NCO_EPOCH_W'(1);
+    syncs = sync_seen[0];
+    misses = miss_seen[0];
+    set_state(0, LOCK_SYNC);
+    run(hs[0].hdr_at / P + 120);
+    if (sync_seen[0] != syncs || miss_seen[0] != misses) begin
+      $display("ERROR: stale beats gave %0d syncs and %0d misses", sync_seen[0] - syncs,
+               miss_seen[0] - misses);
+      errors++;
+    end
+    hs[0].epoch  = 1;
+    hs[0].hdr_at = hs[0].pos + 300;
+    run(300 / P + 120);
+    if (sync_seen[0] != syncs + 1) begin
+      $display("ERROR: no sync on beats of the current word");
+      errors++;
+    end
+    set_state(0, LOCK_CMA);
+    run(4);
+
+    // A write in mid-search. The miss counts only beats of the new word, and
+    // in the second pass the beats still in flight from the old word hold a
+    // header, which must not be found.
+    for (int with_header = 0; with_header < 2; with_header++) begin
+      $display("[%0d] acquisition word written in mid-search, header in flight %0d", cycle,
+               with_header);
+      header_case(0, 0, 3, 0, 0, 0);
+      hs[0].hdr_at = 1 << 30;
+      hs[0].epoch = 2 + 2 * with_header;
+      nco_epoch[0] = NCO_EPOCH_W'(hs[0].epoch);
+      syncs = sync_seen[0];
+      misses = miss_seen[0];
+      set_state(0, LOCK_SYNC);
+      run(SF_BEATS / 2);
+      nco_epoch[0] = NCO_EPOCH_W'(hs[0].epoch + 1);
+      if (with_header != 0) hs[0].hdr_at = hs[0].pos + 2 * P;
+      stale_at = cycle;
+      run(64 / P + 60);
+      hs[0].epoch   = hs[0].epoch + 1;
+      hs[0].current = 0;
+      while (miss_seen[0] == misses && cycle < stale_at + 2 * SF_BEATS) step();
+      if (miss_seen[0] != misses + 1 || hs[0].current != SF_BEATS || sync_seen[0] != syncs) begin
+        $display(
+            "ERROR: miss after %0d beats of the new word (%0d misses, %0d syncs), expected %0d",
+            hs[0].current, miss_seen[0] - misses, sync_seen[0] - syncs, SF_BEATS);
+        errors++;
+      end
+      set_state(0, LOCK_CMA);
+      run(4);
+    end
+    hs[0].epoch  = 0;
+    nco_epoch[0] = '0;
   endtask
 
 
@@ -636,6 +706,7 @@ acq_model model;
     foe_req    = '0;
     eq_beat    = '0;
     cpr_beat   = '0;
+    nco_epoch  = '0;
     rpt        = '0;
     sing_check = '0;
     for (int c = 0; c < NSC; c++) begin
@@ -650,6 +721,8 @@ acq_model model;
           rot_y: 0,
           err_pct: 0,
           err_count: 0,
+          epoch: 0,
+          current: 0,
           beat_idx: '0,
           beat0: '0,
           beat_prob: 0.977
