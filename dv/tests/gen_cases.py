@@ -11,9 +11,12 @@ Every case is fixed by the seeds in CASES below.
 """
 
 import argparse
+import dataclasses
 import math
 import pathlib
 import sys
+
+import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -347,6 +350,32 @@ CASES = {
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
              start_symbol=0),
     ]),
+    # clean QPSK for the loss-of-lock, miss-limit and watchdog tests
+    "lock_clean": dict(superframes=12, subcarriers=[
+        dict(seed=3501, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=60e6, start_symbol=2700),
+        dict(seed=3502, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=-90e6, timing=0.3, start_symbol=6200),
+    ]),
+    # 3 MHz inside +Rs/8 with DGD, rotation and a clock offset. On the build
+    # 2, 4, 7 the header passes 55 beats before each context enters SYNC, in
+    # the beats derotated with the word before the estimate.
+    "edge_rs8_dgd": dict(superframes=9, subcarriers=[
+        dict(seed=3601, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=387.6e6, ppm=42.8, dgd_symbols=0.19, psp_theta=0.4,
+             rot_rate=35e3, rot_place="after", start_symbol=2850),
+        dict(seed=3602, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=387.6e6, ppm=42.8, dgd_symbols=0.19, psp_theta=1.1,
+             rot_rate=35e3, rot_place="after", start_symbol=5426),
+    ]),
+    # sample clock 100 ppm slow, 150 ppm slow after 3 x 8192 symbols, so
+    # that back-to-back beats overflow the elastic buffer, and 50 ppm slow
+    # after 14 x 8192
+    "sync_flush": dict(superframes=20, subcarriers=[
+        dict(seed=3801, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=-70e6, ppm=-100.0, timing=0.4, start_symbol=3900,
+             ppm_steps=((3 * SF, -150.0), (14 * SF, -50.0))),
+    ]),
 }
 
 # The third and fourth entries of the DGD matrix cases with their own seeds,
@@ -360,6 +389,7 @@ for _angle in ("psp0", "psp22", "psp45"):
 def case_cfg(name, sc, superframes=None):
     case = CASES[name]
     fields = dict(case["subcarriers"][sc % len(case["subcarriers"])])
+    fields.pop("ppm_steps", None)
     if sc >= len(case["subcarriers"]):
         fields["seed"] += 100 * sc
     frames = superframes or case["superframes"]
@@ -367,11 +397,65 @@ def case_cfg(name, sc, superframes=None):
     return osd_chan.ChanCfg(**fields)
 
 
+def ppm_steps(name, sc):
+    """(symbol, ppm) changes of the sample clock of one subcarrier."""
+    case = CASES[name]
+    return tuple(case["subcarriers"][sc % len(case["subcarriers"])].get("ppm_steps", ()))
+
+
+# ------------------------------------------------------------------------------
+# Sample clock with steps
+# ------------------------------------------------------------------------------
+def stepped_positions(n_samples, ppm, steps, timing):
+    """Channel sample positions of a receiver clock whose offset steps.
+
+    The offset is ppm up to the first step and the step's value from its
+    symbol on, and the positions run on without a jump at a step.
+    """
+    edges = [(0.0, ppm)] + [(2.0 * symbol, value) for symbol, value in sorted(steps)]
+    end = n_samples - 2 * osd_chan.SPS * 16
+    pos = timing * osd_chan.SPS
+    parts = []
+    for i, (_, value) in enumerate(edges):
+        stop = min(edges[i + 1][0] if i + 1 < len(edges) else end, end)
+        step = 1.0 / (1.0 + value * 1e-6)
+        count = max(0, math.ceil((stop - pos) / step))
+        parts.append(pos + step * np.arange(count))
+        pos += step * count
+    return np.concatenate(parts)
+
+
+def make_stimulus(cfg, p, steps=()):
+    """osd_chan.make_stimulus, with the sample clock stepped when steps are given."""
+    if not steps:
+        return osd_chan.make_stimulus(cfg, p)
+    chan = osd_chan.make_channel(dataclasses.replace(cfg, ppm=0.0, timing=0.0))
+    x = chan["samples"]
+    chan["samples"] = osd_chan.resample(x, stepped_positions(x.shape[1], cfg.ppm, steps,
+                                                             cfg.timing))
+    re, im, gain = osd_chan.quantize(chan["samples"], cfg.rms)
+    n_beats = re.shape[1] // (2 * p)
+    n = n_beats * 2 * p
+    words = osd_chan.pack_words(re[:, :n], im[:, :n])
+    beats = np.concatenate([words[0].reshape(n_beats, 2 * p),
+                            words[1].reshape(n_beats, 2 * p)], axis=1)
+    rng_fill = chan["rng_fill"]
+    valid = osd_chan.valid_pattern(n_beats, rng_fill)
+    for symbol, cycles in sorted(cfg.long_gaps, reverse=True):
+        at = np.nonzero(np.cumsum(valid) == symbol // p)[0][0] + 1
+        valid = np.concatenate([valid[:at], np.zeros(cycles, dtype=np.int8), valid[at:]])
+    lines = rng_fill.integers(0, 1 << 18, (valid.size, 4 * p))
+    lines[valid == 1] = beats
+    return dict(valid=valid, words=lines, chan=chan, gain=gain, p=p,
+                samples=(re[:, :n] + 1j * im[:, :n]))
+
+
 def write_case(name, nsc, p, out, superframes=None):
     out.mkdir(parents=True, exist_ok=True)
     for sc in range(nsc):
         cfg = case_cfg(name, sc, superframes)
-        stim = osd_chan.make_stimulus(cfg, p)
+        steps = ppm_steps(name, sc)
+        stim = make_stimulus(cfg, p, steps)
         stem = str(out / f"{name}.sc{sc}")
         osd_chan.write_stim(stem + ".stim", stim)
         osd_chan.write_symbols(stem + ".sym", stim["chan"]["frame"])
@@ -385,6 +469,8 @@ def write_case(name, nsc, p, out, superframes=None):
             elif key == "jones" and value is not None:
                 value = ";".join(f"{complex(v):.6f}" for row in value for v in row)
             meta[key] = value
+        if steps:
+            meta["ppm_steps"] = ";".join(f"{symbol}:{value:g}" for symbol, value in steps)
         osd_chan.write_meta(stem + ".meta", meta)
         print(f"{stem}.stim  cycles {meta['cycles']}  beats {meta['beats']}")
 
