@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# sent_check.py : every whole LLR superframe sent in TRACK with true data
+# ==============================================================================
+"""Checks from the stream dumps that no superframe is sent whole unless the
+context tracks its subcarrier.
+
+    python3 dv/tests/sent_check.py --case-dir DIR --case lock_clean \\
+        --nsc 2 --p 4 --sts lol_cut.sts --llr lol_cut.llr
+
+Every whole LLR superframe (TLAST without cut) of every context must have
+its status record one cycle after its TLAST, that record must show state
+TRACK, and the hard decisions of its payload must match the sent
+superframe that they match best with a BER below 0.05. A zero LLR counts as
+half an error, as in llr_ber.py. A wrong frame position or quadrant gives a
+BER of 0.25 or more. Every context with a status record must send at least
+--min-sfs whole superframes.
+"""
+
+import bisect
+import sys
+
+import numpy as np
+
+import llr_ber
+import osd_dumps
+from osd_dumps import DumpError
+
+SF_BER_LIMIT = 0.05
+
+
+def whole_superframes(head, llr, c, p):
+    """(LLRs, payload mask, mod16, sof cycle, TLAST cycle) of every whole superframe."""
+    rows = np.nonzero(head[:, 1] == c)[0]
+    out = []
+    start = None
+    for r in rows:
+        cycle, _, cut, sof, mod16, payload, tlast = head[r]
+        if sof:
+            start = r
+        if tlast and start is not None:
+            span = rows[(rows >= start) & (rows <= r)]
+            if not cut and span.size == osd_dumps.SF // p:
+                values = llr[span].reshape(-1, 2, 4)
+                mask = ((head[span, 5][:, None] >> np.arange(p)) & 1).reshape(-1).astype(bool)
+                out.append((values, mask, bool(head[start, 4]), int(head[start, 0]), int(cycle)))
+            start = None
+    return out
+
+
+def main(argv=None):
+    parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
+    args = parser.parse_args(argv)
+
+    try:
+        subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
+        beats = osd_dumps.read_sts(args.sts)
+        head, llr = osd_dumps.read_llr(args.llr, args.p)
+    except DumpError as exc:
+        print(f"SENT ERROR {exc}")
+        return 2
+
+    failed = False
+    print(f"SENT case {args.case}, P = {args.p}")
+    for c, sc in enumerate(subcarriers):
+        frame = sc["frame"]
+        records = [b for b in beats if b["ctx"] == c]
+        cycles = [b["cycle"] for b in records]
+        if not records:
+            print(f"SENT ctx {c}: no status record, context not enabled")
+            continue
+        sent = whole_superframes(head, llr, c, args.p)
+        good = 0
+        for values, mask, mod16, sof_cycle, last_cycle in sent:
+            at = bisect.bisect_left(cycles, last_cycle + 1)
+            record = records[at] if at < len(records) and cycles[at] == last_cycle + 1 else None
+            nb = 4 if mod16 else 2
+            got = values[mask][:, :, :nb]
+            best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
+            ber = best[0] / got.size if best else 1.0
+            state = record["state"] if record else None
+            matches = record["hdr_matches"] if record else None
+            print(f"SENT ctx {c}: superframe from cycle {sof_cycle} to {last_cycle}, state {state}, "
+                  f"{matches} header matches, sent superframe {best[1] if best else None}, "
+                  f"BER {ber:.3e}")
+            ok = True
+            if record is None:
+                print(f"SENT FAIL ctx {c}: no status record one cycle after TLAST {last_cycle}")
+                ok = False
+            elif state != osd_dumps.TRACK:
+                print(f"SENT FAIL ctx {c}: superframe ending at {last_cycle} sent whole in state "
+                      f"{state}")
+                ok = False
+            if ber > SF_BER_LIMIT:
+                print(f"SENT FAIL ctx {c}: BER {ber:.3e} above {SF_BER_LIMIT}")
+                ok = False
+            good += ok
+            failed |= not ok
+        if len(sent) < args.min_sfs:
+            print(f"SENT FAIL ctx {c}: {len(sent)} whole superframes sent, {args.min_sfs} needed")
+            failed = True
+        print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data")
+    print("SENT FAILED" if failed else "SENT PASSED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
