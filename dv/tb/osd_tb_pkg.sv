@@ -516,6 +516,9 @@ package osd_tb_pkg;
     bit              [7:0] hdr_thresh         [4];
     bit                    hdr_thresh_known   [4];
     int                    first_track_cycle  [4];
+    bit                    sent_watch         [4];  // whole superframes end in TRACK
+    int                    sent_matches       [4];
+    longint unsigned       sent_whole         [4];
 
     function new(osd_tb_cfg cfg);
       this.cfg = cfg;
@@ -523,6 +526,7 @@ package osd_tb_pkg;
       for (int c = 0; c < 4; c++) begin
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
+        sent_watch[c] = 1'b0;
       end
       reset();
     endfunction
@@ -685,10 +689,28 @@ package osd_tb_pkg;
               $sformatf(
               "lane %0d: status mod16 %0d, LLR superframe mod16 %0d", c, r.mod16, sf_sent_mod16[c]
               ));
-        // A loss of lock lets the superframe being sent run to its end, and
-        // its record then has the lock state and framed bit after the loss.
         if (!r.framed && r.state == LOCK_TRACK)
           osd_log::fail($sformatf("lane %0d: a sent superframe reports framed clear", c));
+
+        // a superframe is sent whole only by a tracking context with its header
+        if (sent_watch[c] && !sf_cut[c]) begin
+          sent_whole[c]++;
+          if (r.state != LOCK_TRACK)
+            osd_log::fail($sformatf(
+                          "lane %0d: superframe sent whole, TLAST in cycle %0d, its record in state %0d",
+                          c,
+                          last_tlast_cycle[c],
+                          r.state
+                          ));
+          else if (r.hdr_matches < sent_matches[c])
+            osd_log::fail($sformatf(
+                          "lane %0d: superframe sent whole in TRACK, TLAST in cycle %0d, with %0d header matches, threshold %0d",
+                          c,
+                          last_tlast_cycle[c],
+                          r.hdr_matches,
+                          sent_matches[c]
+                          ));
+        end
         sf_sent_last[c] = 1'b0;
       end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
         // the status of a superframe that was not sent meets the next sof
@@ -2562,6 +2584,530 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Receiver rules at the ports: whole superframes, miss limit, watchdog
+    // -------------------------------------------------------------------------
+    // Every whole superframe of context c must end in TRACK with at least
+    // threshold header matches, by default the context's hdr_thresh (0
+    // leaves the count unchecked).
+    task watch_sent(int c, int threshold = -1);
+      bit [31:0] v;
+      if (threshold < 0) begin
+        apb.read(osd_regmap::ctx(c, osd_regmap::LLR), v);
+        threshold = int'(v[15:8]);
+      end
+      sb.sent_watch[c]   = 1'b1;
+      sb.sent_matches[c] = threshold;
+    endtask
+
+    // a status record of context c since the last call
+    longint unsigned record_seen[4];
+
+    function bit new_record(int c);
+      if (sb.sts_beats[c] == record_seen[c]) return 1'b0;
+      record_seen[c] = sb.sts_beats[c];
+      return 1'b1;
+    endfunction
+
+    // stream symbol of the newest input beat on a lane
+    function longint unsigned stream_symbol(int c);
+      return drv.beats[c] * longint'(cfg.p);
+    endfunction
+
+    // ppm_steps of a case, "symbol:ppm;..." in its metadata
+    function void read_ppm_steps(int c, ref longint unsigned symbols[$]);
+      string name = $sformatf("%s/%s.sc%0d.meta", cfg.case_dir, cfg.case_name, c);
+      int    fd = $fopen(name, "r");
+      string line;
+      symbols.delete();
+      if (fd == 0) $fatal(1, "cannot open %s", name);
+      while ($fgets(line, fd) != 0) begin
+        if (line.len() > 10 && line.substr(0, 9) == "ppm_steps ") begin
+          longint unsigned value = 0;
+          bit              in_symbol = 1'b1;
+          for (int i = 10; i < line.len(); i++) begin
+            byte ch = line.getc(i);
+            if (ch == ":") begin
+              symbols.push_back(value);
+              in_symbol = 1'b0;
+            end else if (ch == ";") begin
+              value = 0;
+              in_symbol = 1'b1;
+            end else if (in_symbol && ch >= "0" && ch <= "9") begin
+              value = value * 10 + longint'(ch - "0");
+            end
+          end
+        end
+      end
+      $fclose(fd);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // sent_track: a case run in full, whole superframes only in TRACK
+    // -------------------------------------------------------------------------
+    task test_sent_track();
+      int sfs = 4;
+      void'($value$plusargs("sfs=%d", sfs));
+      enable_all();
+      for (int c = 0; c < cfg.nsc; c++) watch_sent(c);
+      wait_cycles(longint'(sfs) * sf_cycles());
+      if (sb.uncovered() != 0)
+        osd_log::fail($sformatf("%0d stream beats not compared with the model", sb.uncovered()));
+      for (int c = 0; c < cfg.nsc; c++) begin
+        $display("SENT context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
+                 sb.cut_sfs[c]);
+        if (sb.sent_whole[c] < 2)
+          osd_log::fail($sformatf("sent_track: context %0d sent %0d whole superframes", c,
+                                  sb.sent_whole[c]));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // lol_cut: no superframe sent whole after a loss of lock
+    // -------------------------------------------------------------------------
+    // With miss_limit 1 written while both track, context 0 loses lock on a
+    // header threshold above 128 and context 1 on an SNR threshold of
+    // 127 dB. The superframe that opens after the loss must not be sent.
+    task test_lol_cut();
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      int              lc[4], lol[4], att[4], fail[4];
+      longint unsigned limit;
+      if (cfg.nsc < 2) $fatal(1, "lol_cut: needs two contexts");
+      watch_sent(0, 0);
+      watch_sent(1);
+      enable_set(both, start_beats);
+      wait_track(both, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < 2; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("lol_cut: context %0d not in TRACK within 65536 symbols", c));
+          return;
+        end
+      limit = vif.cycle + 4 * sf_cycles();
+      while ((sb.sent_whole[0] < 2 || sb.sent_whole[1] < 2) && vif.cycle < limit)
+        @(negedge vif.clk);
+      for (int c = 0; c < 2; c++) read_counts(c, lc[c], lol[c], att[c], fail[c]);
+
+      // miss_limit 1 with a header miss in every superframe, or low SNR
+      osd_log::note("lol_cut: miss_limit 1, hdr_thresh 200 on context 0, SNR_THRESH 0x7F00 on context 1");
+      apb.write(osd_regmap::ctx(0, osd_regmap::CPR), 32'h0001_0320);
+      apb.write(osd_regmap::ctx(0, osd_regmap::LLR), 32'h0080_c820);
+      apb.write(osd_regmap::ctx(0, osd_regmap::APPLY), 32'h1);
+      apb.write(osd_regmap::ctx(1, osd_regmap::CPR), 32'h0001_0320);
+      apb.write(osd_regmap::ctx(1, osd_regmap::SNR_THRESH), 32'h0000_7f00);
+      apb.write(osd_regmap::ctx(1, osd_regmap::APPLY), 32'h1);
+
+      // the loss of lock, then three superframes with the watch on
+      limit = vif.cycle + 4 * sf_cycles();
+      do begin
+        sample_state(0);
+        sample_state(1);
+      end while ((seen_state[0] == LOCK_TRACK || seen_state[1] == LOCK_TRACK) && vif.cycle < limit);
+      wait_cycles(3 * sf_cycles());
+      for (int c = 0; c < 2; c++) begin
+        int lc1, lol1, att1, fail1;
+        read_counts(c, lc1, lol1, att1, fail1);
+        $display("LOL_CUT context %0d: lol_count %0d to %0d, %0d whole superframes, %0d cut", c,
+                 lol[c], lol1, sb.sent_whole[c], sb.cut_sfs[c]);
+        if (lol1 <= lol[c])
+          osd_log::fail($sformatf("lol_cut: context %0d did not lose lock", c));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // held_sof: the input stops just after a superframe's first beat
+    // -------------------------------------------------------------------------
+    // The lane holds the sof beat and fewer than L + D - 2 beats after it
+    // when its input stops. The watchdog closes the open superframe and
+    // sends the context to CMA, and the held sof beat must not open a
+    // superframe when the input returns. The stop is placed from the LLR
+    // sof beat of the superframe before, which leaves 55 cycles after the
+    // input beat that completes L + D lane beats after it.
+    longint unsigned beat_log[256];
+
+    task log_beats(int c);
+      forever begin
+        @(negedge vif.clk);
+        #1;
+        beat_log[vif.cycle%256] = drv.beats[c];
+      end
+    endtask
+
+    task held_sof_trial(int c, int after, int watchdog, int back);
+      int              lookahead = (15 + cfg.p - 1) / cfg.p;
+      int              delay_line = 32 / cfg.p + 1;
+      longint unsigned stop_beat;
+      longint unsigned limit;
+      longint unsigned cut_before;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      osd_log::note($sformatf("held_sof: stop %0d beats after sof, WATCHDOG %0d, back after %0d cycles",
+                              after, watchdog, back));
+      apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
+
+      // next sof beat of the lane, from the LLR sof beat
+      limit = vif.cycle + 2 * sf_cycles();
+      do @(negedge vif.clk);
+      while (!(vif.llr_tvalid[c] && vif.llr_tuser[c][cfg.p+1]) && vif.cycle < limit);
+      if (vif.cycle >= limit) begin
+        osd_log::fail($sformatf("held_sof: no LLR sof beat on context %0d", c));
+        return;
+      end
+      stop_beat = beat_log[(vif.cycle-55)%256] - longint'(lookahead + delay_line) +
+          longint'(cfg.beats_per_sf() + after);
+      while (drv.beats[c] < stop_beat) begin
+        @(negedge vif.clk);
+        #1;
+      end
+      drv.mute[c] = 1'b1;
+      cut_before  = sb.cut_sfs[c];
+      $display("HELD_SOF context %0d: input stopped after beat %0d in cycle %0d", c, drv.beats[c],
+               vif.cycle);
+
+      // closing beat at the expiry, then the input back
+      limit = vif.cycle + longint'(watchdog) + 256;
+      while (sb.cut_sfs[c] == cut_before && vif.cycle < limit) @(negedge vif.clk);
+      sample_state(c);
+      $display("HELD_SOF context %0d: %0d closing beats, %s", c, sb.cut_sfs[c] - cut_before,
+               seen_state[c].name());
+      if (sb.cut_sfs[c] != cut_before + 1 || seen_state[c] == LOCK_TRACK)
+        osd_log::fail($sformatf("held_sof: context %0d not closed and out of TRACK at the expiry", c));
+      wait_cycles(longint'(back));
+      drv.mute[c] = 1'b0;
+
+      // TRACK again and one whole superframe after it
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
+      if (symbols[c] < 0) begin
+        osd_log::fail($sformatf("held_sof: context %0d not in TRACK again", c));
+        return;
+      end
+      begin
+        longint unsigned whole = sb.sent_whole[c];
+        limit = vif.cycle + 3 * sf_cycles();
+        while (sb.sent_whole[c] == whole && vif.cycle < limit) @(negedge vif.clk);
+      end
+    endtask
+
+    task test_held_sof();
+      int              c = 0;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      void'($value$plusargs("held_ctx=%d", c));
+      fork
+        log_beats(c);
+      join_none
+      watch_sent(c);
+      enable_set(4'(1 << c), start_beats);
+      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
+      if (symbols[c] < 0) begin
+        osd_log::fail($sformatf("held_sof: context %0d not in TRACK", c));
+        return;
+      end
+      held_sof_trial(c, 2, 150, 0);
+      held_sof_trial(c, 5, 250, 700);
+      held_sof_trial(c, 8, 350, 2000);
+      $display("HELD_SOF context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
+               sb.cut_sfs[c]);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // miss_limit: TRACK held at miss_limit 0 and 1
+    // -------------------------------------------------------------------------
+    task test_miss_limit();
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint unsigned limit;
+      int              held[4];
+      bit              lost[4];
+      if (cfg.nsc < 2) $fatal(1, "miss_limit: needs two contexts");
+
+      // applied while OFF, before the enable
+      for (int c = 0; c < 2; c++) begin
+        apb.write(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0000_0320 | (32'(c) << 16));
+        apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
+        wait_apply(c, 16);
+        watch_sent(c);
+        record_seen[c] = sb.sts_beats[c];
+        held[c] = 0;
+        lost[c] = 1'b0;
+      end
+      enable_set(both, start_beats);
+
+      // four records in TRACK each, none after it in another state
+      limit = vif.cycle + symbol_cycles(65536) + 5 * sf_cycles();
+      while ((held[0] < 4 || held[1] < 4) && vif.cycle < limit) begin
+        @(negedge vif.clk);
+        for (int c = 0; c < 2; c++) begin
+          osd_status_t r;
+          if (!new_record(c)) continue;
+          r = sb.prev_sts[c];
+          if (r.state == LOCK_TRACK) begin
+            if (held[c] == 0)
+              $display("MISS_LIMIT context %0d: first record in TRACK, cycle %0d, %0d header matches, hdr_miss %0d",
+                       c, vif.cycle, r.hdr_matches, r.hdr_miss);
+            if (!lost[c]) held[c]++;
+          end else if (held[c] > 0 && !lost[c]) begin
+            lost[c] = 1'b1;
+            osd_log::fail($sformatf(
+                          "miss_limit: context %0d (miss_limit %0d) left TRACK after %0d records, state %0d, lol_count %0d",
+                          c, c, held[c], r.state, r.lol_count));
+          end
+          if (r.lol_count != 0 && !lost[c]) begin
+            lost[c] = 1'b1;
+            osd_log::fail($sformatf("miss_limit: context %0d (miss_limit %0d) lol_count %0d", c, c,
+                                    r.lol_count));
+          end
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        int lc, lol, att, fail;
+        read_counts(c, lc, lol, att, fail);
+        sample_state(c);
+        $display("MISS_LIMIT context %0d: miss_limit %0d, %s, %0d records in TRACK, lock_count %0d, lol_count %0d",
+                 c, c, seen_state[c].name(), held[c], lc, lol);
+        if (held[c] < 4 || seen_state[c] != LOCK_TRACK || lc != 1 || lol != 0)
+          osd_log::fail($sformatf("miss_limit: context %0d (miss_limit %0d) does not hold TRACK", c, c));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // sync_flush: an elastic-buffer error in SYNC after frame lock
+    // -------------------------------------------------------------------------
+    // SNR_THRESH 0x7F00 holds the context in SYNC after frame lock. From
+    // the case's first clock step the beats come back to back until the
+    // buffer overflows, and after the second step the threshold returns
+    // to 0x0A00. The flush drops samples, so no superframe may then be
+    // sent on the frame position found before it.
+    task test_sync_flush();
+      int              c = 0;
+      longint unsigned steps[$];
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned limit;
+      longint unsigned start;
+      bit       [31:0] v;
+      read_ppm_steps(c, steps);
+      if (steps.size() != 2) $fatal(1, "sync_flush: the case needs two clock steps");
+
+      apb.write(osd_regmap::ACQ_WINDOW, 32'hffff);
+      apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_7f00);
+      watch_sent(c);
+      enable_set(4'(1 << c), start_beats);
+
+      // frame lock in SYNC, then the first step
+      limit = vif.cycle + symbol_cycles(65536);
+      do sample_state(c);
+      while (!(seen_state[c] == LOCK_SYNC && seen_framed[c]) && vif.cycle < limit);
+      if (!(seen_state[c] == LOCK_SYNC && seen_framed[c])) begin
+        osd_log::fail($sformatf("sync_flush: context %0d without frame lock in SYNC", c));
+        return;
+      end
+      $display("SYNC_FLUSH context %0d: frame lock in SYNC at stream symbol %0d", c,
+               stream_symbol(c));
+      while (stream_symbol(c) < steps[0]) begin
+        sample_state(c);
+        if (seen_state[c] != LOCK_SYNC) begin
+          osd_log::fail($sformatf("sync_flush: context %0d left SYNC (%s) before the overflow", c,
+                                  seen_state[c].name()));
+          return;
+        end
+      end
+
+      // back-to-back beats until the buffer error
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      drv.dense[c] = 1'b1;
+      start = vif.cycle;
+      limit = vif.cycle + 16 * sf_cycles();
+      do begin
+        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        if (v[3]) break;
+        sample_state(c);
+      end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
+      drv.dense[c] = 1'b0;
+
+      // a move out of SYNC can be the error itself
+      if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      if (!v[3]) begin
+        osd_log::fail($sformatf("sync_flush: no buffer error while in SYNC with frame lock (%s, framed %0d) after %0d cycles of back-to-back beats",
+                                seen_state[c].name(), seen_framed[c], vif.cycle - start));
+        return;
+      end
+      sample_state(c);
+      $display("SYNC_FLUSH context %0d: buffer error after %0d cycles of back-to-back beats, then %s framed %0d",
+               c, vif.cycle - start, seen_state[c].name(), seen_framed[c]);
+
+      // the line rate, the second step, the SNR threshold back
+      while (stream_symbol(c) < steps[1]) @(negedge vif.clk);
+      wait_free(c);
+      apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00);
+      apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
+      if (symbols[c] < 0) begin
+        osd_log::fail($sformatf("sync_flush: context %0d not in TRACK", c));
+        return;
+      end
+      $display("SYNC_FLUSH context %0d: TRACK %0d symbols after SNR_THRESH 0x0A00", c, symbols[c]);
+      wait_cycles(3 * sf_cycles());
+      $display("SYNC_FLUSH context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
+               sb.cut_sfs[c]);
+      if (sb.sent_whole[c] < 2)
+        osd_log::fail($sformatf("sync_flush: context %0d sent %0d whole superframes", c,
+                                sb.sent_whole[c]));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // wd_lower: WATCHDOG lowered below a running count
+    // -------------------------------------------------------------------------
+    // The limit acts on the count of the cycle after the write, so the count
+    // reaches it at the end of that cycle. The flag, the closing beat and
+    // the interrupt then follow as after a count that reaches an unchanged
+    // limit, which the first stop measures.
+    int wd_close_delay;
+    int wd_irq_delay;
+
+    // mute a lane just after one of its beats; the cycle of that beat
+    task stop_after_beat(int c, output longint unsigned last);
+      do begin
+        @(negedge vif.clk);
+        #1;
+      end while (!vif.in_valid[c]);
+      drv.mute[c] = 1'b1;
+      last = vif.cycle;
+    endtask
+
+    // closing beat and irq rise of lane c from now until limit, -1 if none
+    task watch_expiry(int c, longint unsigned limit, output longint close_at,
+                      output longint irq_at);
+      close_at = -1;
+      irq_at   = -1;
+      while ((close_at < 0 || irq_at < 0) && vif.cycle < limit) begin
+        @(negedge vif.clk);
+        if (close_at < 0 && vif.llr_tvalid[c] && vif.llr_tuser[c][cfg.p+2])
+          close_at = longint'(vif.cycle);
+        if (irq_at < 0 && vif.irq) irq_at = longint'(vif.cycle);
+      end
+    endtask
+
+    // wait for a sent superframe to be well under way on lane c
+    task mid_superframe(int c);
+      longint unsigned limit = vif.cycle + 2 * sf_cycles();
+      do @(negedge vif.clk);
+      while (!(vif.llr_tvalid[c] && vif.llr_tuser[c][cfg.p+1]) && vif.cycle < limit);
+      wait_cycles(sf_cycles() / 4);
+    endtask
+
+    // the closing beat's record has cut and the watchdog flag
+    task check_cut_record(int c, string where);
+      wait_cycles(3);
+      if (!sb.prev_sts[c].cut || !sb.prev_sts[c].err_flags[1])
+        osd_log::fail($sformatf("%s: context %0d record after the closing beat: cut %0d, err_flags %b",
+                                where, c, sb.prev_sts[c].cut, sb.prev_sts[c].err_flags));
+    endtask
+
+    // stop lane c, lower WATCHDOG from high to low after wait cycles, and
+    // time the expiry against the measured delays
+    task wd_lowered(int c, int high, int low, int wait_count, bit disable_pending);
+      longint unsigned last;
+      longint unsigned w;
+      longint          close_at, irq_at;
+      bit       [31:0] rdata;
+      bit              err;
+      int unsigned     waits;
+      apb.write(osd_regmap::WATCHDOG, 32'(high));
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_ENABLE), 32'h10);
+      mid_superframe(c);
+      stop_after_beat(c, last);
+      if (disable_pending) begin
+        wait_cycles(20);
+        apb.write(osd_regmap::ctx(c, osd_regmap::CTRL), 32'(mod16_of(c)) << 1);
+        apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
+        wait_until(last + longint'(wait_count) - 8);
+        apb.read(osd_regmap::ctx(c, osd_regmap::APPLY), rdata);
+        if (!rdata[0]) osd_log::fail("wd_lower: disable applied before the expiry");
+      end
+      // setup phase in the cycle before, access phase wait_count cycles after the beat
+      wait_until(last + longint'(wait_count) - 2);
+      apb.access(1'b1, osd_regmap::WATCHDOG, 32'(low), rdata, err, 1'b0, waits);
+      w = vif.cycle - 1;
+      watch_expiry(c, w + 3000, close_at, irq_at);
+      $display("WD_LOWER context %0d: stopped after cycle %0d, WATCHDOG %0d to %0d in cycle %0d, closing beat in %0d, irq in %0d, expected %0d and %0d",
+               c, last, high, low, w, close_at, irq_at, w + 1 + wd_close_delay,
+               w + 1 + wd_irq_delay);
+      if (close_at != longint'(w + 1 + wd_close_delay) || irq_at != longint'(w + 1 + wd_irq_delay))
+        osd_log::fail($sformatf("wd_lower: WATCHDOG %0d to %0d after %0d cycles: no expiry in the next cycle",
+                                high, low, wait_count));
+      else check_cut_record(c, "wd_lower");
+
+      // a pending disable takes the expiry
+      if (disable_pending) begin
+        osd_lock_e state;
+        bit        framed;
+        wait_cycles(16);
+        apb.read(osd_regmap::ctx(c, osd_regmap::APPLY), rdata);
+        read_state(c, state, framed);
+        $display("WD_LOWER context %0d: APPLY %0d, %s after the expiry", c, rdata[0], state.name());
+        if (rdata[0] || state != LOCK_OFF)
+          osd_log::fail($sformatf("wd_lower: pending disable of context %0d not applied (APPLY %0d, %s)",
+                                  c, rdata[0], state.name()));
+      end
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_ENABLE), 32'h0);
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      drv.mute[c] = 1'b0;
+    endtask
+
+    task test_wd_lower();
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned last;
+      longint          close_at, irq_at;
+      if (cfg.nsc < 2) $fatal(1, "wd_lower: needs two contexts");
+      apb.write(osd_regmap::WATCHDOG, 400);
+      enable_set(both, start_beats);
+      wait_track(both, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < 2; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("wd_lower: context %0d not in TRACK", c));
+          return;
+        end
+
+      // an unchanged limit of 400 on context 1: the count reaches it at the
+      // end of the 400th cycle without a beat
+      apb.write(osd_regmap::ctx(1, osd_regmap::INT_STATUS), 32'h3f);
+      apb.write(osd_regmap::ctx(1, osd_regmap::INT_ENABLE), 32'h10);
+      mid_superframe(1);
+      stop_after_beat(1, last);
+      watch_expiry(1, last + 400 + 256, close_at, irq_at);
+      $display("WD_LOWER context 1: stopped after cycle %0d, WATCHDOG 400, closing beat in %0d, irq in %0d",
+               last, close_at, irq_at);
+      if (close_at < 0 || irq_at < 0) begin
+        osd_log::fail("wd_lower: no expiry at an unchanged limit");
+        return;
+      end
+      wd_close_delay = int'(close_at - longint'(last + 400));
+      wd_irq_delay   = int'(irq_at - longint'(last + 400));
+      check_cut_record(1, "wd_lower at 400");
+      apb.write(osd_regmap::ctx(1, osd_regmap::INT_ENABLE), 32'h0);
+      apb.write(osd_regmap::ctx(1, osd_regmap::INT_STATUS), 32'h3f);
+      drv.mute[1] = 1'b0;
+
+      // 400 to 50 after 80 cycles with a disable pending on context 0
+      wd_lowered(0, 400, 50, 80, 1'b1);
+
+      // 1,000 to 100 after 300 cycles on context 1, tracking again
+      start_beats[1] = drv.beats[1];
+      wait_track(4'b0010, '0, start_beats, 65536, symbols);
+      if (symbols[1] < 0) begin
+        osd_log::fail("wd_lower: context 1 not in TRACK again");
+        return;
+      end
+      wd_lowered(1, 1000, 100, 300, 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task run();
@@ -2594,6 +3140,12 @@ package osd_tb_pkg;
         "dark_return":       test_dark_return();
         "buf_error":         test_buf_error();
         "iso_mod":           test_iso_mod();
+        "sent_track":        test_sent_track();
+        "lol_cut":           test_lol_cut();
+        "held_sof":          test_held_sof();
+        "miss_limit":        test_miss_limit();
+        "sync_flush":        test_sync_flush();
+        "wd_lower":          test_wd_lower();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);
