@@ -153,6 +153,31 @@ are listed below.
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
+   * - ``lol_cut``
+     - ``miss_limit`` 1 applied to two tracking contexts, one with
+       ``hdr_thresh`` 200 and one with ``SNR_THRESH`` 0x7F00, so each loses
+       lock at the next superframe end; no superframe is sent whole after
+       the loss
+   * - ``held_sof``
+     - the input of a tracking context stops 2, 5 and 8 beats after a
+       ``sof`` beat enters the lane, the watchdog (150 to 350 cycles) closes
+       the open superframe, and the input returns 0 to 2,000 cycles later;
+       the held ``sof`` beat opens no superframe
+   * - ``miss_limit_low``
+     - ``miss_limit`` 0 and 1 applied before the enable, four status records
+       in TRACK with no loss of lock on clean QPSK
+   * - ``sync_flush``
+     - an elastic-buffer overflow while ``SNR_THRESH`` 0x7F00 holds a framed
+       context in SYNC, then the threshold back at 0x0A00; no superframe is
+       sent on the frame position found before the flush
+   * - ``corner_edge_rs8_dgd``
+     - QPSK 3 MHz inside +Rs/8 with the header passing just before the
+       estimate is applied, every whole superframe in TRACK with its header
+       and data
+   * - ``wd_lower``
+     - ``WATCHDOG`` lowered from 400 to 50 and from 1,000 to 100 below the
+       running count; the closing beat and the interrupt come as one cycle
+       after a count that reaches the limit, and a pending disable applies
 
 2.3 Models
 ----------
@@ -229,7 +254,7 @@ The corner cases of the requirements and their tests are listed below.
      - Test
    * - offset at the Rs/8 edge
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
-       model), ``corner_edge_rs8``
+       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
        ``make test-py`` (``pol_singular`` on the model),
@@ -266,7 +291,11 @@ The corner cases of the requirements and their tests are listed below.
    * - a leaf that never converges, a leaf that goes dark
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
    * - elastic-buffer overflow and a starved lane
-     - ``unit-osd_tr`` (phase 3), ``buf_error``
+     - ``unit-osd_tr`` (phase 3), ``buf_error``, ``sync_flush`` (overflow in
+       SYNC after frame lock)
+   * - loss of lock with a superframe about to open, input lost just after
+       a ``sof`` beat
+     - ``lol_cut``, ``held_sof``
 
 6 Builds
 ========

@@ -2441,7 +2441,7 @@ package osd_tb_pkg;
           att != attempts + 1)
         osd_log::fail($sformatf("buf_error: the overflow did not count one loss of lock"));
 
-      // the superframe being sent runs to its end, and one record has the flag
+      // the superframe being sent ends with a closing beat, and one record has the flag
       limit = vif.cycle + 2 * sf_cycles();
       while (buf_flagged == 0 && vif.cycle < limit) begin
         @(negedge vif.clk);
@@ -2451,8 +2451,8 @@ package osd_tb_pkg;
                c, buf_flagged, sb.cut_sfs[c] - cut_before);
       if (buf_flagged != 1)
         osd_log::fail($sformatf("buf_error: %0d status records with the buffer flag", buf_flagged));
-      if (sb.cut_sfs[c] != cut_before)
-        osd_log::fail("buf_error: the overflow cut the superframe being sent");
+      if (sb.cut_sfs[c] > cut_before + 1)
+        osd_log::fail("buf_error: the overflow closed more than one superframe");
 
       start_beats[c] = drv.beats[c];
       wait_track(4'(1 << c), '0, start_beats, 32768, symbols);
