@@ -450,6 +450,54 @@ The other new tests are listed below with their outcome.
        streams bit-identical in both runs
      - 33 s
 
+The tests of the rules for whole superframes, the miss limit and the
+watchdog are listed below with their outcome. ``sent_check.py`` also
+checks every whole superframe on the stream dumps, except in
+``wd_lower``.
+
+.. list-table:: Receiver rule tests
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Outcome
+     - Run time
+   * - ``lol_cut``
+     - 2, 4, 7
+     - pass, each context loses lock once and the superframe being sent
+       then ends with a closing beat, four whole superframes each, all in
+       TRACK with a BER of 0 on the sent superframe
+     - 14 s
+   * - ``held_sof``
+     - 2, 4, 7
+     - pass, three stops, each closed by the watchdog with one closing
+       beat, no superframe opened by the held ``sof`` beat, TRACK again
+       14,276 to 17,412 symbols after each return
+     - 27 s
+   * - ``miss_limit_low``
+     - 2, 4, 7
+     - pass, the first records in TRACK have 35 and 30 header matches and
+       no header miss, four records in TRACK each, ``lol_count`` 0
+     - 10 s
+   * - ``sync_flush``
+     - 2, 4, 7
+     - pass, the buffer overflows after 16,086 cycles of back-to-back beats
+       at -150 ppm and the context enters CMA, TRACK 5,028 symbols after
+       ``SNR_THRESH`` returns to 0x0A00, two whole superframes with 128
+       header matches
+     - 24 s
+   * - ``corner_edge_rs8_dgd``
+     - 2, 4, 7
+     - pass, five whole superframes per context, in TRACK with 128 header
+       matches and a BER of 0
+     - 14 s
+   * - ``wd_lower``
+     - 2, 4, 7
+     - pass, the closing beat and ``irq`` come 3 and 4 cycles after the
+       write that lowers the limit, as 2 and 3 cycles after a count that
+       reaches an unchanged limit, and the pending disable applies
+     - 7 s
+
 8 Coverage
 ==========
 
