@@ -153,6 +153,31 @@ are listed below.
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
+   * - ``lol_cut``
+     - ``miss_limit`` 1 applied to two tracking contexts, one with
+       ``hdr_thresh`` 200 and one with ``SNR_THRESH`` 0x7F00, so each loses
+       lock at the next superframe end; no superframe is sent whole after
+       the loss
+   * - ``held_sof``
+     - the input of a tracking context stops 2, 5 and 8 beats after a
+       ``sof`` beat enters the lane, the watchdog (150 to 350 cycles) closes
+       the open superframe, and the input returns 0 to 2,000 cycles later;
+       the held ``sof`` beat opens no superframe
+   * - ``miss_limit_low``
+     - ``miss_limit`` 0 and 1 applied before the enable, four status records
+       in TRACK with no loss of lock on clean QPSK
+   * - ``sync_flush``
+     - an elastic-buffer overflow while ``SNR_THRESH`` 0x7F00 holds a framed
+       context in SYNC, then the threshold back at 0x0A00; no superframe is
+       sent on the frame position found before the flush
+   * - ``corner_edge_rs8_dgd``
+     - QPSK 3 MHz inside +Rs/8 with the header passing just before the
+       estimate is applied, every whole superframe in TRACK with its header
+       and data
+   * - ``wd_lower``
+     - ``WATCHDOG`` lowered from 400 to 50 and from 1,000 to 100 below the
+       running count; the closing beat and the interrupt come as one cycle
+       after a count that reaches the limit, and a pending disable applies
 
 2.3 Models
 ----------
@@ -229,7 +254,7 @@ The corner cases of the requirements and their tests are listed below.
      - Test
    * - offset at the Rs/8 edge
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
-       model), ``corner_edge_rs8``
+       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
        ``make test-py`` (``pol_singular`` on the model),
@@ -266,7 +291,11 @@ The corner cases of the requirements and their tests are listed below.
    * - a leaf that never converges, a leaf that goes dark
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
    * - elastic-buffer overflow and a starved lane
-     - ``unit-osd_tr`` (phase 3), ``buf_error``
+     - ``unit-osd_tr`` (phase 3), ``buf_error``, ``sync_flush`` (overflow in
+       SYNC after frame lock)
+   * - loss of lock with a superframe about to open, input lost just after
+       a ``sof`` beat
+     - ``lol_cut``, ``held_sof``
 
 6 Builds
 ========
@@ -420,6 +449,54 @@ The other new tests are listed below with their outcome.
        the change (0x3F40, then 0x3E9D), no loss of lock, the neighbour's
        streams bit-identical in both runs
      - 33 s
+
+The tests of the rules for whole superframes, the miss limit and the
+watchdog are listed below with their outcome. ``sent_check.py`` also
+checks every whole superframe on the stream dumps, except in
+``wd_lower``.
+
+.. list-table:: Receiver rule tests
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Outcome
+     - Run time
+   * - ``lol_cut``
+     - 2, 4, 7
+     - pass, each context loses lock once and the superframe being sent
+       then ends with a closing beat, four whole superframes each, all in
+       TRACK with a BER of 0 on the sent superframe
+     - 14 s
+   * - ``held_sof``
+     - 2, 4, 7
+     - pass, three stops, each closed by the watchdog with one closing
+       beat, no superframe opened by the held ``sof`` beat, TRACK again
+       14,276 to 17,412 symbols after each return
+     - 27 s
+   * - ``miss_limit_low``
+     - 2, 4, 7
+     - pass, the first records in TRACK have 35 and 30 header matches and
+       no header miss, four records in TRACK each, ``lol_count`` 0
+     - 10 s
+   * - ``sync_flush``
+     - 2, 4, 7
+     - pass, the buffer overflows after 16,086 cycles of back-to-back beats
+       at -150 ppm and the context enters CMA, TRACK 5,028 symbols after
+       ``SNR_THRESH`` returns to 0x0A00, two whole superframes with 128
+       header matches
+     - 24 s
+   * - ``corner_edge_rs8_dgd``
+     - 2, 4, 7
+     - pass, five whole superframes per context, in TRACK with 128 header
+       matches and a BER of 0
+     - 14 s
+   * - ``wd_lower``
+     - 2, 4, 7
+     - pass, the closing beat and ``irq`` come 3 and 4 cycles after the
+       write that lowers the limit, as 2 and 3 cycles after a count that
+       reaches an unchanged limit, and the pending disable applies
+     - 7 s
 
 8 Coverage
 ==========
