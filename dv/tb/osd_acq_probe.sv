@@ -20,6 +20,7 @@ module osd_acq_probe
     eq_beat,
     foe_rsp,
     cpr_beat,
+    nco_epoch,
     sync,
     hdr_sf_miss,
     hdr_shift,
@@ -40,6 +41,7 @@ module osd_acq_probe
   input osd_eq_beat_t [CFG.nsc-1:0] eq_beat;
   input osd_foe_rsp_t foe_rsp;
   input osd_cpr_beat_t [CFG.nsc-1:0] cpr_beat;
+  input logic [CFG.nsc-1:0][NCO_EPOCH_W-1:0] nco_epoch;
   input osd_sync_t [CFG.nsc-1:0] sync;
   input logic [CFG.nsc-1:0] hdr_sf_miss;
   input logic [CFG.nsc-1:0][1:0] hdr_shift;
@@ -123,6 +125,7 @@ module osd_acq_probe
         iv[b+10] = int'(cpr_beat[c].quad_y);
         iv[b+11] = int'(sing_check[c]);
         iv[b+40] = int'(ctx_cfg[c].sync_thresh);
+        iv[b+41] = int'(nco_epoch[c]);
         for (int f = 0; f < 4; f++) begin
           iv[b+12+2*f]   = int'(rpt[c].dc[f].re);
           iv[b+12+2*f+1] = int'(rpt[c].dc[f].im);
@@ -187,6 +190,7 @@ bind osd_acq osd_acq_probe #(
     .eq_beat    (eq_beat),
     .foe_rsp    (foe_rsp),
     .cpr_beat   (cpr_beat),
+    .nco_epoch  (nco_epoch),
     .sync       (sync),
     .hdr_sf_miss(hdr_sf_miss),
     .hdr_shift  (hdr_shift),
