@@ -100,7 +100,7 @@ void Demap::accumulate(const Entry& e, Acc& acc, bool count_frame) const {
   acc.es &= (1ull << 20) - 1;
   if (count_frame && in.slip && acc.slips < 255) acc.slips++;
   if (count_frame && in.slip_repaired && acc.repaired < 31) acc.repaired++;
-  acc.framed = in.tag.framed;
+  acc.framed = (in.tag.sof || acc.framed) && in.tag.framed;
   acc.mod16 = mod16;
   acc.hdr_thresh = e.cfg.hdr_thresh;
   acc.snr_thresh = e.cfg.snr_thresh;
@@ -151,7 +151,7 @@ StatusRecord Demap::status(bool cut, const Acc& snap, const DemapIn& in) {
   r.framed = snap.framed;
   r.cut = cut;
   r.hdr_matches = snap.hdr;
-  r.hdr_miss = snap.hdr < snap.hdr_thresh;
+  r.hdr_miss = snap.framed && snap.hdr < snap.hdr_thresh;
   r.mod16 = snap.mod16;
   r.snr = snr_db(snap.ee, snap.es);
   r.slip_count = slip_count_;
@@ -234,7 +234,7 @@ DemapOut Demap::step(const DemapIn& in) {
       open_ = false;
       ended = true;
       ended_cut = true;
-    } else if (t.sof && t.track && t.framed && !open_ && !pending_prev_) {
+    } else if (t.sof && t.track && t.framed && !open_ && !pending_prev_ && state_prev_ == STATE_TRACK) {
       open_ = true;
       open_mod16_ = e.cfg.mod16;
       out.llr_valid = true;
@@ -263,7 +263,7 @@ DemapOut Demap::step(const DemapIn& in) {
     const Acc& snap = hist_[(c + 5) % 8];
     snr_ = snr_db(snap.ee, snap.es);
     out.sf_closed = true;
-    out.hdr_miss = snap.hdr < snap.hdr_thresh;
+    out.hdr_miss = snap.framed && snap.hdr < snap.hdr_thresh;
     out.snr_low = snr_ < snap.snr_thresh;
     if (in.state != 0) {
       sts_pending_ = true;
@@ -279,6 +279,7 @@ DemapOut Demap::step(const DemapIn& in) {
   bool wd_rise = in.wd_expired && !wd_prev_;
   wd_prev_ = in.wd_expired;
   pending_prev_ = in.clear_pending;
+  state_prev_ = static_cast<int>(in.state);
   if (in.clear) {
     if (open_) close_next_ = true;
     open_ = false;
@@ -289,7 +290,7 @@ DemapOut Demap::step(const DemapIn& in) {
     slip_count_ = 0;
     win_open_ = false;
   } else {
-    if (wd_rise && open_) {
+    if ((wd_rise || in.cma_entry) && open_) {
       close_next_ = true;
       open_ = false;
     }

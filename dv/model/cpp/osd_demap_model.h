@@ -30,6 +30,7 @@ struct DemapIn {
   uint32_t state = 0;
   bool clear = false;
   bool clear_pending = false;
+  bool cma_entry = false;
   bool snr_win_start = false;
   uint32_t lock_count = 0;
   uint32_t lol_count = 0;
@@ -108,6 +109,7 @@ class Demap {
   bool open_mod16_ = false;
   bool close_next_ = false;
   bool pending_prev_ = false;  // clear_pending of the stage 7 cycle
+  int state_prev_ = 0;         // ctl.state of the stage 7 cycle
   bool wd_prev_ = false;
   uint32_t sf_count_ = 0;
   int32_t snr_ = 0;
@@ -131,6 +133,8 @@ class Demap {
 
  public:
   static constexpr uint32_t GAIN_START = 0x4000;
+  static constexpr int STATE_CMA = 1;
+  static constexpr int STATE_TRACK = 4;
 };
 
 }  // namespace osd_model

@@ -51,6 +51,7 @@ struct DemapLane {
   std::deque<osd_model::LlrBeat> llr;
   std::deque<osd_model::StatusRecord> sts;
   int p = 0;
+  int prev_state = 0;
 };
 
 DemapLane demap_lanes[4];
@@ -77,6 +78,7 @@ void osd_dm_attach(int lane, int p) {
   demap_lanes[lane].p = p;
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
+  demap_lanes[lane].prev_state = 0;
 }
 
 int osd_dm_attached(int lane) { return demap_lanes[lane].model ? 1 : 0; }
@@ -85,6 +87,7 @@ void osd_dm_reset(int lane) {
   if (demap_lanes[lane].model) demap_lanes[lane].model->reset();
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
+  demap_lanes[lane].prev_state = 0;
 }
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
@@ -119,6 +122,11 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   in.clear = clear != 0;
   in.clear_pending = clear_pending != 0;
   in.snr_win_start = snr_win_start != 0;
+
+  // The probe does not pass ctl.cma_entry. It is high exactly in the first
+  // cycle that shows CMA, because no entry to CMA starts from CMA.
+  in.cma_entry = state == osd_model::Demap::STATE_CMA && dl.prev_state != osd_model::Demap::STATE_CMA;
+  dl.prev_state = state;
   in.lock_count = static_cast<uint32_t>(lock_count) & 0xffff;
   in.lol_count = static_cast<uint32_t>(lol_count) & 0xffff;
   in.buf_error = buf_error != 0;

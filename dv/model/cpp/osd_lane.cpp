@@ -38,6 +38,7 @@ void Lane::demap(const LaneCtl& in) {
   d.state = static_cast<uint32_t>(in.ctl.state);
   d.clear = in.ctl.clear;
   d.clear_pending = in.ctl.clear_pending;
+  d.cma_entry = in.ctl.cma_entry;
   d.snr_win_start = in.ctl.snr_win_start;
   d.lock_count = in.cnt.lock_count;
   d.lol_count = in.cnt.lol_count;
