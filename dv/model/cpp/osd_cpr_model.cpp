@@ -271,14 +271,19 @@ void Cpr::unwrap(Beat& b) {
     for (int j = 0; j < p_; j++) {
       int32_t psi = raw_estimate(b.first_sym + j, pol, mod16);
       int32_t delta;
+      bool tie = false;
       if (init_ && j == 0) {
         delta = 0;
         phi_prev = psi;
       } else {
-        delta = static_cast<int32_t>(sext(static_cast<uint64_t>(psi - psi_prev) & 0x3fff, 14));
+        uint32_t raw = static_cast<uint32_t>(psi - psi_prev) & 0x3fff;
+        tie = raw == 0x2000;
+        delta = static_cast<int32_t>(sext(raw, 14));
       }
       int32_t phi = (phi_prev + delta) & 0xffff;
-      advance += delta;
+
+      // a tie steps the phase by -pi/4 but stays out of T
+      if (!tie) advance += delta;
       b.phi[pol][j] = phi;
       psi_prev = psi;
       phi_prev = phi;
@@ -287,6 +292,7 @@ void Cpr::unwrap(Beat& b) {
     phi_last_[pol] = phi_prev;
     b.advance += advance;
   }
+  b.advance = static_cast<int32_t>(sext(static_cast<uint64_t>(static_cast<uint32_t>(b.advance)), 17));
   b.init = init_;
   init_ = false;
 

@@ -84,7 +84,7 @@ class Cpr {
     bool ready = false;
     bool unwrapped = false;
     int32_t phi[2][MAX_P] = {};
-    int32_t advance = 0;     // X phase advance over the beat
+    int32_t advance = 0;     // T of both polarizations, ties left out
     CprBeat out;
     DdRef ref;
     Cplx z[2][MAX_P];
