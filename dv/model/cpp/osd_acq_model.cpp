@@ -247,7 +247,10 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     }
   }
 
-  if (restart) {
+  // an epoch step before the sync starts the search again
+  bool epoch_step = in.ctl.state == LOCK_SYNC && !h.synced && in.nco_epoch != h.prev_epoch;
+  h.prev_epoch = in.nco_epoch;
+  if (restart || epoch_step) {
     h.synced = false;
     h.win[0].clear();
     h.win[1].clear();
@@ -278,7 +281,8 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
   }
 
   if (reported) h.miss_count = 0;
-  if (searching && in.cpr_valid) {
+  bool current = in.cpr_nco_epoch == in.nco_epoch;
+  if (searching && in.cpr_valid && current) {
     for (int j = 0; j < p_; j++) {
       h.win[0].push_back(angle(in.quad_x[j]));
       h.win[1].push_back(angle(in.quad_y[j]));

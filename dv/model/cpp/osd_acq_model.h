@@ -21,6 +21,8 @@ struct AcqCtxIn {
   std::array<Cplx, MAX_P> eq_x{};
   bool cpr_valid = false;
   int cpr_beat_idx = 0;
+  int cpr_nco_epoch = 0;
+  int nco_epoch = 0;          // epoch register of the lane's osd_tr
   std::array<uint8_t, MAX_P> quad_x{};
   std::array<uint8_t, MAX_P> quad_y{};
   std::array<Cplx, 4> dc{};
@@ -95,6 +97,7 @@ class Acq {
     std::deque<Later> later;
     int prev_state = LOCK_OFF;
     bool prev_kill = true;
+    int prev_epoch = 0;
   };
   struct Check {
     uint64_t out_cycle = 0;

@@ -945,7 +945,8 @@ enum AcqInCtxField : int {
   AI_SING_CHECK,
   AI_DC,     // [filter] re, im: 8 values
   AI_EQ_X = AI_DC + 8,  // [lane] re, im: 2P values
-  AI_SYNC_THRESH = 40
+  AI_SYNC_THRESH = 40,
+  AI_NCO_EPOCH = 41
 };
 
 enum AcqOutField : int {
@@ -1011,6 +1012,8 @@ int osd_acq_step(const int* iv, const int* ov) {
     ci.eq_valid = v[AI_EQ_VALID] != 0;
     ci.cpr_valid = v[AI_CPR_VALID] != 0;
     ci.cpr_beat_idx = tag_of(v[AI_CPR_TAG]).beat_idx;
+    ci.cpr_nco_epoch = tag_of(v[AI_CPR_TAG]).nco_epoch;
+    ci.nco_epoch = v[AI_NCO_EPOCH] & 7;
     for (int j = 0; j < acq_p; j++) {
       ci.quad_x[j] = static_cast<uint8_t>((v[AI_QUAD_X] >> (2 * j)) & 3);
       ci.quad_y[j] = static_cast<uint8_t>((v[AI_QUAD_Y] >> (2 * j)) & 3);

@@ -81,6 +81,8 @@ void Top::step(const TopIn& in) {
     a.eq_x = lane.mimo().eq.x;
     a.cpr_valid = lane.cpr().valid;
     a.cpr_beat_idx = lane.cpr().beat.tag.beat_idx;
+    a.cpr_nco_epoch = lane.cpr().beat.tag.nco_epoch;
+    a.nco_epoch = static_cast<int>(lane.tr().nco_epoch);
     a.quad_x = lane.cpr().beat.quad_x;
     a.quad_y = lane.cpr().beat.quad_y;
     a.dc = uo.ctx[c].dc;

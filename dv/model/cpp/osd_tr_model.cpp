@@ -199,6 +199,7 @@ TrOut Tr::begin() {
   out.wd_expired = wd_expired_;
   out.framed = framed_;
   out.nco_word = nco_reg_;
+  out.nco_epoch = epoch_;
   out.ted_parity = parity_;
   for (const Emitted& e : emitted_) {
     if (e.start + 7 == c && alive(e.start)) {

@@ -53,6 +53,7 @@ struct TrOut {
   bool wd_expired = false;
   bool framed = false;
   uint32_t nco_word = 0;
+  uint32_t nco_epoch = 0;
   bool ted_parity = false;
 };
 
