@@ -438,7 +438,7 @@ void Tr::advance(const TrIn& in) {
     wd_expired_ = false;
   } else {
     wd_ = wd_ + 1 > in.watchdog_limit ? in.watchdog_limit : wd_ + 1;
-    wd_expired_ = wd_ == in.watchdog_limit;
+    wd_expired_ = wd_expired_ || wd_ == in.watchdog_limit;
   }
 
   prev_cfg_epoch_ = in.cfg_epoch;
