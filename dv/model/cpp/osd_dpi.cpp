@@ -51,6 +51,7 @@ struct DemapLane {
   std::deque<osd_model::LlrBeat> llr;
   std::deque<osd_model::StatusRecord> sts;
   int p = 0;
+  int prev_state = 0;
 };
 
 DemapLane demap_lanes[4];
@@ -77,6 +78,7 @@ void osd_dm_attach(int lane, int p) {
   demap_lanes[lane].p = p;
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
+  demap_lanes[lane].prev_state = 0;
 }
 
 int osd_dm_attached(int lane) { return demap_lanes[lane].model ? 1 : 0; }
@@ -85,6 +87,7 @@ void osd_dm_reset(int lane) {
   if (demap_lanes[lane].model) demap_lanes[lane].model->reset();
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
+  demap_lanes[lane].prev_state = 0;
 }
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
@@ -119,6 +122,11 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   in.clear = clear != 0;
   in.clear_pending = clear_pending != 0;
   in.snr_win_start = snr_win_start != 0;
+
+  // The probe does not pass ctl.cma_entry. It is high exactly in the first
+  // cycle that shows CMA, because no entry to CMA starts from CMA.
+  in.cma_entry = state == osd_model::Demap::STATE_CMA && dl.prev_state != osd_model::Demap::STATE_CMA;
+  dl.prev_state = state;
   in.lock_count = static_cast<uint32_t>(lock_count) & 0xffff;
   in.lol_count = static_cast<uint32_t>(lol_count) & 0xffff;
   in.buf_error = buf_error != 0;
@@ -937,7 +945,8 @@ enum AcqInCtxField : int {
   AI_SING_CHECK,
   AI_DC,     // [filter] re, im: 8 values
   AI_EQ_X = AI_DC + 8,  // [lane] re, im: 2P values
-  AI_SYNC_THRESH = 40
+  AI_SYNC_THRESH = 40,
+  AI_NCO_EPOCH = 41
 };
 
 enum AcqOutField : int {
@@ -1003,6 +1012,8 @@ int osd_acq_step(const int* iv, const int* ov) {
     ci.eq_valid = v[AI_EQ_VALID] != 0;
     ci.cpr_valid = v[AI_CPR_VALID] != 0;
     ci.cpr_beat_idx = tag_of(v[AI_CPR_TAG]).beat_idx;
+    ci.cpr_nco_epoch = tag_of(v[AI_CPR_TAG]).nco_epoch;
+    ci.nco_epoch = v[AI_NCO_EPOCH] & 7;
     for (int j = 0; j < acq_p; j++) {
       ci.quad_x[j] = static_cast<uint8_t>((v[AI_QUAD_X] >> (2 * j)) & 3);
       ci.quad_y[j] = static_cast<uint8_t>((v[AI_QUAD_Y] >> (2 * j)) & 3);

@@ -199,6 +199,7 @@ TrOut Tr::begin() {
   out.wd_expired = wd_expired_;
   out.framed = framed_;
   out.nco_word = nco_reg_;
+  out.nco_epoch = epoch_;
   out.ted_parity = parity_;
   for (const Emitted& e : emitted_) {
     if (e.start + 7 == c && alive(e.start)) {
@@ -437,7 +438,7 @@ void Tr::advance(const TrIn& in) {
     wd_expired_ = false;
   } else {
     wd_ = wd_ + 1 > in.watchdog_limit ? in.watchdog_limit : wd_ + 1;
-    wd_expired_ = wd_ == in.watchdog_limit;
+    wd_expired_ = wd_expired_ || wd_ == in.watchdog_limit;
   }
 
   prev_cfg_epoch_ = in.cfg_epoch;
