@@ -76,9 +76,10 @@ The unit testbenches are listed below. Each runs with ``make unit-<unit>``.
 
 The tests of ``dv/tests/top.list`` run with ``make test-top``. The list
 gives each test's build and whether it is expected to pass or is on the
-known-issues list. Every top-level test also runs the probes, which compare
-every unit but ``osd_regs`` with its C++ model in every cycle. The tests
-are listed below.
+known-issues list. Every top-level run starts from a random initial state
+with a seed fixed per test. Every top-level test also runs the probes, which
+compare every unit but ``osd_regs`` with its C++ model in every cycle. The
+tests are listed below.
 
 .. list-table:: Top-level tests
    :header-rows: 1

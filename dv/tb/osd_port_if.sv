@@ -9,7 +9,9 @@ interface osd_port_if (
 );
 
   // reset and time
-  logic                               rst_n;
+  // rst_n starts high, so that its fall at time 0 is an edge for the
+  // asynchronous resets, as the fall from X is in a four-state simulator.
+  logic                               rst_n = 1'b1;
   logic                               in_reset;  // testbench copy of the reset synchronizer
   longint unsigned                    cycle;
 

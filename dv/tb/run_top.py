@@ -15,6 +15,10 @@ other contexts and comparing.  The dark_return test runs the same way.  A
 test passes when its log has a line "TEST PASSED"; every other outcome
 fails.  A test marked "known" in the list is a listed known issue: its
 failure is printed but does not fail the run.
+
+Every run starts from a random initial state, seeded from the test name so
+that a failure can be run again as it was.  The command line of each run
+heads its log.
 """
 
 import argparse
@@ -26,6 +30,7 @@ import subprocess
 import sys
 import threading
 import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -70,7 +75,10 @@ def build(out, params, jobs):
     # The slow-path files hold the constructors and the coverage tables,
     # which run once, so they are compiled without optimization. They were
     # most of the build time at -O1.
+    # Every variable and memory starts from the random state that each run
+    # seeds (run below), and explicit X assignments take random values too.
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+           "--x-assign", "unique", "--x-initial", "unique",
            "--coverage-line", "--coverage-user",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
            "-CFLAGS", f"-std=c++17 -I{ROOT}/dv/model/cpp",
@@ -114,10 +122,18 @@ def reseeded_case(name, nsc, p, folder, superframes):
     gen_cases.write_case(name, nsc, p, folder, superframes)
 
 
-def run(exe, args, log):
+def rand_seed(name):
+    """Seed of the random initial state of a test, from 1 to 2^31 - 1."""
+    return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
+
+
+def run(exe, args, log, seed):
     # Every run keeps its own coverage counts for make coverage
-    args = [*args, f"+verilator+coverage+file+{log.with_suffix('.dat')}"]
+    args = [*args, "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+            f"+verilator+coverage+file+{log.with_suffix('.dat')}"]
     with open(log, "w") as f:
+        f.write(f"run: {exe.name} {' '.join(args)}\n")
+        f.flush()
         subprocess.run([str(exe), *args], cwd=exe.parent, stdout=f, stderr=subprocess.STDOUT)
     return any(line.startswith("TEST PASSED") for line in log.read_text().splitlines())
 
@@ -209,6 +225,7 @@ def main():
         exe = exes[params]
         if exe is None:
             return (name, expect, "FAIL (build)")
+        seed = rand_seed(name)
         args = list(plusargs)
         folder = case_dir(test)
         if folder is not None:
@@ -222,12 +239,12 @@ def main():
             for a in args:
                 if a.startswith("+iso_variants="):
                     variants = a.split("=", 1)[1].split(",")
-            ok = run(exe, args + ["+iso_variant=0", f"+dump={dump}"], out / f"{name}.ref.log")
+            ok = run(exe, args + ["+iso_variant=0", f"+dump={dump}"], out / f"{name}.ref.log", seed)
             for v in variants:
                 vlog = log if v == variants[-1] else out / f"{name}.v{v}.log"
-                ok = run(exe, args + [f"+iso_variant={v}", f"+iso_ref={dump}"], vlog) and ok
+                ok = run(exe, args + [f"+iso_variant={v}", f"+iso_ref={dump}"], vlog, seed) and ok
         else:
-            ok = run(exe, args, log)
+            ok = run(exe, args, log, seed)
             ok = post_check(exe, params, args, log) and ok
         return (name, expect, "PASS" if ok else "FAIL")
 

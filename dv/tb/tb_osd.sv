@@ -28,7 +28,9 @@ module tb_osd #(
   // ---------------------------------------------------------------------------
   // Clock, cycle count and reset synchronizer copy
   // ---------------------------------------------------------------------------
-  logic clk;
+  // The clock starts low. From a random 1 it would fall at time 0, and rise
+  // in the design's copies of clk that start low, clocking it before reset.
+  logic clk = 1'b0;
 
   osd_apb_if apb (.clk(clk));
   osd_port_if port (.clk(clk));
@@ -133,6 +135,10 @@ module tb_osd #(
     port.rst_n = 1'b0;
     cfg = new(NSC, P, NTAPS, SLOT_CYCLES, LEAD);
     test = new(cfg, apb, port);
+    // The interfaces' copies of clk settle from their random start values at
+    // time 0, which can be a falling edge, so the test starts 1 ps later and
+    // counts no edge there.
+    #1;
     test.run();
     if (osd_log::errors != 0) $fatal(1, "TEST FAILED with %0d errors", osd_log::errors);
     $display("TEST PASSED");
@@ -167,11 +173,19 @@ module tb_osd #(
   // ---------------------------------------------------------------------------
   // Port assertions
   // ---------------------------------------------------------------------------
-  // quiet ports in reset
+  // Quiet ports in reset, from the second edge on. A register cleared by a
+  // synchronized reset whose flop starts low sees no falling edge at time 0
+  // in a two-state simulation, so it holds its random start value up to the
+  // first edge, where a four-state simulation would have cleared it.
   a_reset_quiet :
-  assert property (@(posedge clk) port.in_reset |->
+  assert property (@(posedge clk) port.in_reset && port.cycle != 0 |->
       !apb.pready && port.llr_tvalid == '0 && port.sts_tvalid == '0 && !port.irq)
-  else $error("output valid or PREADY high in reset");
+  else
+    $error(
+        "output valid or PREADY high in reset (pready %b, llr_tvalid %b, sts_tvalid %b, irq %b)",
+        $sampled(apb.pready), $sampled(port.llr_tvalid), $sampled(port.sts_tvalid),
+        $sampled(port.irq)
+    );
 
   // APB master side, checks the testbench itself
   a_apb_setup_then_access :
