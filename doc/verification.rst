@@ -76,10 +76,16 @@ The unit testbenches are listed below. Each runs with ``make unit-<unit>``.
 
 The tests of ``dv/tests/top.list`` run with ``make test-top``. The list
 gives each test's build and whether it is expected to pass or is on the
-known-issues list. Every top-level run starts from a random initial state
-with a seed fixed per test. Every top-level test also runs the probes, which
-compare every unit but ``osd_regs`` with its C++ model in every cycle. The
-tests are listed below.
+known-issues list. A test on the list is marked ``known`` and names the
+one figure that its entry excuses and the subcarriers concerned, for
+example the BER penalty of subcarrier 1. That miss is reported as known,
+and any other failure of the test, in the simulation, the comparison with
+the model or any check of the stream dumps, fails the run. An exemption
+whose figure is met is reported, so that the mark can be removed. Every
+top-level run starts from a random initial state with a seed fixed per
+test. Every top-level test also runs the probes, which compare every unit
+but ``osd_regs`` with its C++ model in every cycle. The tests are listed
+below.
 
 .. list-table:: Top-level tests
    :header-rows: 1

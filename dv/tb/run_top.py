@@ -12,13 +12,20 @@ unless +case_superframes=<n> is given.  The isolation test, and every test
 that names +iso_ctx=<c>, runs once to write context c's streams, then once
 for every variant of +iso_variants (1 unless given), each disturbing the
 other contexts and comparing.  The dark_return test runs the same way.  A
-test passes when its log has a line "TEST PASSED"; every other outcome
-fails.  A test marked "known" in the list is a listed known issue: its
-failure is printed but does not fail the run.
+test passes when its log has a line "TEST PASSED" and every check named by
++post exits with 0; every other outcome fails.
 
 Every run starts from a random initial state, seeded from the test name so
 that a failure can be run again as it was.  The command line of each run
 heads its log.
+
+A test marked "known" names, with +known=SCRIPT:FIGURE:C[,C] (repeatable),
+the figure of one check and the subcarriers whose miss of it is on the
+known-issues list.  The check gets --known FIGURE:C[,C], prints such a miss
+as excused and exits with 3.  The test is then counted as known, and any
+other failure, in the simulation or in any check, still fails it.  An
+exempt subcarrier that meets its figure is reported, and a known test that
+passes outright is reported as a mark to remove.
 """
 
 import argparse
@@ -37,6 +44,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 # Settle count of the register reset, from the C header
 CMA_UPDATES_RESET = int(re.search(r"OSD_CTX_CMA_UPDATES_RESET\s+(0x[0-9A-Fa-f]+)u",
                                   (ROOT / "sw" / "osd_regs.h").read_text()).group(1), 16)
+
+# Exit status of a check that failed only on the figures its +known excuses
+EXIT_KNOWN = 3
 
 
 def read_list(path):
@@ -138,16 +148,41 @@ def run(exe, args, log, seed):
     return any(line.startswith("TEST PASSED") for line in log.read_text().splitlines())
 
 
-def post_check(exe, params, args, log):
+def known_marks(expect, plusargs):
+    """Excused figures of a test as {script: [FIGURE:C[,C], ...]}, and a fault of the list or None."""
+    marks = collections.defaultdict(list)
+    for a in plusargs:
+        if a.startswith("+known="):
+            script, _, rest = a.split("=", 1)[1].partition(":")
+            if not rest:
+                return {}, f"{a} is not +known=SCRIPT:FIGURE:C[,C]"
+            marks[script].append(rest)
+    scripts = [a.split("=", 1)[1].split(",") for a in plusargs if a.startswith("+post=")]
+    posts = scripts[0] if scripts else []
+    if expect == "known" and not marks:
+        return {}, "marked known but names no excused figure (+known)"
+    if expect == "pass" and marks:
+        return {}, "names an excused figure (+known) but is marked pass"
+    if expect not in ("pass", "known"):
+        return {}, f"expectation {expect} is neither pass nor known"
+    stray = sorted(set(marks) - set(posts))
+    if stray:
+        return {}, f"+known names {', '.join(stray)}, which is not among its +post checks"
+    return dict(marks), None
+
+
+def post_check(exe, params, args, log, marks):
     """+post=SCRIPT[,SCRIPT] runs dv/tests/SCRIPT.py after the test.
 
     The script gets the build, the case and the stream dumps of the test, and
-    its output is added to the test log. The test passes only when every
-    script exits with 0.
+    its output is added to the test log. Returns (ok, excused, not needed):
+    ok when every script exits with 0, or with 3 where marks excuse one of
+    its figures, excused when one did exit with 3, and the lines of exempt
+    subcarriers that met their figure.
     """
     opts = dict(a[1:].split("=", 1) for a in args if a.startswith("+") and "=" in a)
     if "post" not in opts:
-        return True
+        return True, False, []
     nsc, p, ntaps = params[:3]
     cmd = ["--case-dir", opts.get("case_dir", ""), "--case", opts.get("case", ""),
            "--nsc", str(nsc), "--p", str(p), "--ntaps", str(ntaps)]
@@ -165,15 +200,25 @@ def post_check(exe, params, args, log):
     cma_updates = opts.get("ctx_cma_updates", CMA_UPDATES_RESET)
     model_cfg.append(f"cma_updates={int(cma_updates)}")
     ok = True
+    excused = False
+    not_needed = []
     with open(log, "a") as f:
         for script in opts["post"].split(","):
             f.write(f"post: {script}\n")
             f.flush()
             extra = ["--float", *model_cfg] if script == "fxp_penalty" else []
-            rc = subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / f"{script}.py"), *cmd, *extra],
-                                cwd=ROOT, stdout=f, stderr=subprocess.STDOUT).returncode
-            ok = ok and rc == 0
-    return ok
+            for mark in marks.get(script, []):
+                extra += ["--known", mark]
+            result = subprocess.run([sys.executable, str(ROOT / "dv" / "tests" / f"{script}.py"), *cmd, *extra],
+                                    cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            f.write(result.stdout)
+            not_needed += [f"{script}: {line.split(' NOT NEEDED ', 1)[1]}"
+                           for line in result.stdout.splitlines() if " EXEMPTION NOT NEEDED " in line]
+            if result.returncode == EXIT_KNOWN and script in marks:
+                excused = True
+            else:
+                ok = ok and result.returncode == 0
+    return ok, excused, not_needed
 
 
 def main():
@@ -224,9 +269,12 @@ def main():
         name, params, expect, plusargs = test
         exe = exes[params]
         if exe is None:
-            return (name, expect, "FAIL (build)")
+            return (name, expect, "FAIL (build)", [])
+        marks, fault = known_marks(expect, plusargs)
+        if fault:
+            return (name, expect, f"FAIL (list: {fault})", [])
         seed = rand_seed(name)
-        args = list(plusargs)
+        args = [a for a in plusargs if not a.startswith("+known=")]
         folder = case_dir(test)
         if folder is not None:
             args.append(f"+case_dir={folder}")
@@ -243,10 +291,14 @@ def main():
             for v in variants:
                 vlog = log if v == variants[-1] else out / f"{name}.v{v}.log"
                 ok = run(exe, args + [f"+iso_variant={v}", f"+iso_ref={dump}"], vlog, seed) and ok
+            excused, not_needed = False, []
         else:
             ok = run(exe, args, log, seed)
-            ok = post_check(exe, params, args, log) and ok
-        return (name, expect, "PASS" if ok else "FAIL")
+            checked, excused, not_needed = post_check(exe, params, args, log, marks)
+            ok = checked and ok
+        if not ok:
+            return (name, expect, "FAIL", not_needed)
+        return (name, expect, "KNOWN" if excused else "PASS", not_needed)
 
     def work(task, cost):
         start = time.monotonic()
@@ -259,8 +311,8 @@ def main():
                 print(f"build {label:18s} {'done' if exes[params] else 'FAILED'}  {seconds:.0f} s", flush=True)
                 follow = [("test", t) for t in tests if t[1] == params]
             else:
-                name, expect, result = one_test(task[1])
-                results.append((name, expect, result, time.monotonic() - start))
+                name, expect, result, not_needed = one_test(task[1])
+                results.append((name, expect, result, not_needed, time.monotonic() - start))
                 follow = []
         except Exception as error:  # a crash of the runner is a failure, never a skip
             print(f"top: {task[0]} failed in the runner: {error!r}", flush=True)
@@ -268,7 +320,7 @@ def main():
                 exes[task[1]] = None
                 follow = [("test", t) for t in tests if t[1] == task[1]]
             else:
-                results.append((task[1][0], task[1][2], "FAIL (runner)", time.monotonic() - start))
+                results.append((task[1][0], task[1][2], "FAIL (runner)", [], time.monotonic() - start))
                 follow = []
         with ready:
             free[0] += cost
@@ -290,22 +342,26 @@ def main():
             else:
                 ready.wait()
 
+    # Summary, the count of passes and failures on the last line
     order = {t[0]: i for i, t in enumerate(tests)}
     results.sort(key=lambda r: order[r[0]])
-    passed = failed = known = 0
-    for name, expect, result, seconds in results:
+    counts = collections.Counter()
+    to_remove = []
+    for name, expect, result, not_needed, seconds in results:
         note = ""
-        if result != "PASS" and expect == "known":
-            note = "  (known issue)"
-            known += 1
-        elif result == "PASS":
-            passed += 1
-        else:
-            failed += 1
-        print(f"{name:24s} {result}{note}  {seconds:.0f} s")
-    print(f"known failures: {known}")
-    print(f"top: {passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+        if result == "KNOWN":
+            note = "  (only figures on the known-issues list missed)"
+        elif result == "PASS" and expect == "known":
+            note = "  (known mark no longer needed)"
+            to_remove.append(name)
+        counts[result if result in ("PASS", "KNOWN") else "FAIL"] += 1
+        print(f"{name:24s} {result}{note}  {seconds:.0f} s", flush=True)
+        for line in not_needed:
+            print(f"{'':24s} exemption not needed, {line}")
+    print(f"known: {counts['KNOWN']} with an excused figure, "
+          f"known marks to remove: {' '.join(to_remove) if to_remove else 'none'}")
+    print(f"{counts['PASS']} passed, {counts['FAIL']} failed")
+    return 0 if counts["FAIL"] == 0 else 1
 
 
 if __name__ == "__main__":

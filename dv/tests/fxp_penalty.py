@@ -11,6 +11,8 @@ superframe, for every superframe that both held wholly in TRACK.
 
 Exit status 0 when every context has at least --min-sfs compared
 superframes and none falls more than --limit dB below the model.
+--known penalty:C[,C] excuses the penalty of the subcarriers named, as in
+llr_ber.py, with exit status 3.
 --float NAME=VALUE ... sets fields of the model's configuration (RxCfg)
 for a study, for example --float cma_updates=128. For a
 case whose list entry is marked as a pair, the tracking penalty of
@@ -23,6 +25,7 @@ import sys
 import numpy as np
 
 import gen_cases
+import llr_ber
 import osd_dumps
 from osd_dumps import DumpError
 
@@ -82,9 +85,11 @@ def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("ntaps", "sts"))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
     parser.add_argument("--float", nargs="*", default=[], dest="float_cfg", metavar="NAME=VALUE")
+    parser.add_argument("--known", action="append", default=[], metavar="penalty:C[,C]")
     args = parser.parse_args(argv)
 
     try:
+        known = llr_ber.Known(args.known, "penalty", "FXP", args.nsc)
         overrides = float_overrides(args.float_cfg)
         subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
         beats = osd_dumps.read_sts(args.sts)
@@ -130,11 +135,10 @@ def main(argv=None):
         print(f"FXP ctx {c}: {len(common)} superframes, mean penalty "
               f"{np.mean(penalties):.2f} dB, worst {worst:.2f} dB, limit {args.limit} dB, "
               f"{'met' if worst <= args.limit else 'MISSED'}")
-        failed |= worst > args.limit
+        failed |= known.fails(c, worst > args.limit, f"worst {worst:.2f} dB, limit {args.limit} dB")
     if gen_cases.CASES[args.case].get("pair") and len(per_ctx) >= 2:
         failed |= not pair_report(per_ctx[0], per_ctx[1])
-    print("FXP FAILED" if failed else "FXP PASSED")
-    return 1 if failed else 0
+    return known.verdict(failed)
 
 
 if __name__ == "__main__":

@@ -16,6 +16,12 @@ little low. The count of zero LLRs is printed. Each LLR
 superframe is placed on the transmitted superframe whose payload bits it
 matches best. The implied SNR is the Es/N0 at which AWGN theory gives the
 measured BER, and the penalty is the channel SNR minus the implied SNR.
+
+--known penalty:C[,C] names the subcarriers whose penalty miss is on the
+known-issues list. Such a miss is printed as excused and the check exits
+with 3 instead of 1, and every other check still fails it. An exempt
+subcarrier that meets the limit is printed as an exemption no longer
+needed.
 """
 
 import sys
@@ -30,6 +36,57 @@ import osd_theory  # noqa: E402
 
 LIMIT_DB = 0.5
 ALIGN_BER = 0.2
+
+# Exit status of a check that failed only on excused figures
+EXIT_KNOWN = 3
+
+
+# ------------------------------------------------------------------------------
+# Known misses
+# ------------------------------------------------------------------------------
+class Known:
+    """Subcarriers whose miss of one figure is on the known-issues list."""
+
+    def __init__(self, words, figure, tag, nsc):
+        self.figure = figure
+        self.tag = tag
+        self.contexts = set()
+        self.excused = False
+        for word in words:
+            name, _, contexts = word.partition(":")
+            if name != figure or not contexts:
+                raise DumpError(f"--known {word}: this check excuses only {figure}:C[,C]")
+            try:
+                self.contexts |= {int(c) for c in contexts.split(",")}
+            except ValueError as exc:
+                raise DumpError(f"--known {word}: {exc}") from exc
+        if any(c < 0 or c >= nsc for c in self.contexts):
+            raise DumpError(f"--known {figure}: subcarriers {sorted(self.contexts)} "
+                            f"beyond the build's {nsc}")
+
+    def fails(self, c, missed, figure_text):
+        """True when a result of the figure fails the check."""
+        if c not in self.contexts:
+            return missed
+        if missed:
+            print(f"{self.tag} KNOWN ctx {c}: {self.figure} {figure_text}, "
+                  f"excused by the known-issues list")
+            self.excused = True
+        else:
+            print(f"{self.tag} EXEMPTION NOT NEEDED ctx {c}: {self.figure} {figure_text} "
+                  f"is met")
+        return False
+
+    def verdict(self, failed):
+        """Closing line and exit status."""
+        if failed:
+            print(f"{self.tag} FAILED")
+            return 1
+        if self.excused:
+            print(f"{self.tag} PASSED but for known misses")
+            return EXIT_KNOWN
+        print(f"{self.tag} PASSED")
+        return 0
 
 
 def superframes(head, llr, c, p):
@@ -96,9 +153,11 @@ def place(got, mask, frame, mod16, zero_half):
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("llr",))
     parser.add_argument("--limit", type=float, default=LIMIT_DB)
+    parser.add_argument("--known", action="append", default=[], metavar="penalty:C[,C]")
     args = parser.parse_args(argv)
 
     try:
+        known = Known(args.known, "penalty", "BER", args.nsc)
         subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
         head, llr = osd_dumps.read_llr(args.llr, args.p)
     except DumpError as exc:
@@ -143,9 +202,8 @@ def main(argv=None):
               f"({errors:.1f} of {bits} bits, {zeros} zero LLRs), theory {theory:.4e}, "
               f"implied SNR {implied:.2f} dB, penalty {penalty:.2f} dB, limit {args.limit} dB, "
               f"{'met' if penalty <= args.limit else 'MISSED'}")
-        failed |= penalty > args.limit
-    print("BER FAILED" if failed else "BER PASSED")
-    return 1 if failed else 0
+        failed |= known.fails(c, penalty > args.limit, f"{penalty:.3f} dB, limit {args.limit} dB")
+    return known.verdict(failed)
 
 
 if __name__ == "__main__":

@@ -16,7 +16,8 @@ A zero LLR decides nothing and is not counted as wrong. A run of more than
 --burst consecutive wrong payload symbols on one polarization is a burst and
 fails the check. A case with carrier steps (jumps) must also report at least
 one repaired slip correction (status field slips_repaired, err_flags bits
-7 to 3) on every context.
+7 to 3) on every context. --known burst:C[,C] excuses the bursts of the
+subcarriers named, as in llr_ber.py, with exit status 3.
 """
 
 import sys
@@ -49,9 +50,11 @@ def longest_run(wrong):
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
     parser.add_argument("--burst", type=int, default=BURST)
+    parser.add_argument("--known", action="append", default=[], metavar="burst:C[,C]")
     args = parser.parse_args(argv)
 
     try:
+        known = llr_ber.Known(args.known, "burst", "SLIP", args.nsc)
         subcarriers, beats, head, llr = osd_dumps.load_all(args)
     except DumpError as exc:
         print(f"SLIP ERROR {exc}")
@@ -93,15 +96,17 @@ def main(argv=None):
         print(f"SLIP ctx {c}: superframes {placed}, slip corrections {slips}, repaired {repaired}, "
               f"longest run of wrong symbols X {worst[0][0]} (ending at superframe, symbol "
               f"{worst[0][1]}), Y {worst[1][0]} ({worst[1][1]})")
-        for pol, name in enumerate("XY"):
-            if worst[pol][0] > args.burst:
-                print(f"SLIP FAIL ctx {c}: a burst of {worst[pol][0]} wrong symbols on {name}")
-                failed = True
+        longest = max(worst[0][0], worst[1][0])
+        if c not in known.contexts:
+            for pol, name in enumerate("XY"):
+                if worst[pol][0] > args.burst:
+                    print(f"SLIP FAIL ctx {c}: a burst of {worst[pol][0]} wrong symbols on {name}")
+        failed |= known.fails(c, longest > args.burst,
+                              f"longest run {longest} symbols, limit {args.burst}")
         if stepped and repaired == 0:
             print(f"SLIP FAIL ctx {c}: carrier steps but no repaired slip correction")
             failed = True
-    print("SLIP FAILED" if failed else "SLIP PASSED")
-    return 1 if failed else 0
+    return known.verdict(failed)
 
 
 if __name__ == "__main__":
