@@ -11,11 +11,12 @@ and holds.
 Every context must send at least --min-sfs whole superframes, lose no lock
 once in TRACK, and decide the bits of every whole superframe with a BER
 below 0.05 (a wrong quadrant or frame gives 0.25 or more), with a zero
-LLR counted as half an error as in llr_ber.py. No superframe
-without frame lock may report a slip correction. A case with a
-carrier step (jumps) must also report at least one slip correction in the
-superframe of the step. A case marked relock must instead lose its lock
-and return to TRACK.
+LLR counted as half an error as in llr_ber.py. No superframe before the
+one in which frame lock was found may report a slip correction. A case
+with a carrier step (jumps) must also report at least one slip correction
+in the superframe of the step, and --known step:C[,C] excuses its want on
+the subcarriers named, as in llr_ber.py, with exit status 3. A case marked
+relock must instead lose its lock and return to TRACK.
 """
 
 import sys
@@ -34,9 +35,11 @@ SF_BER_LIMIT = 0.05
 
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
+    parser.add_argument("--known", action="append", default=[], metavar="step:C[,C]")
     args = parser.parse_args(argv)
 
     try:
+        known = llr_ber.Known(args.known, "step", "CORNER", args.nsc)
         subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
         beats = osd_dumps.read_sts(args.sts)
         head, llr = osd_dumps.read_llr(args.llr, args.p)
@@ -55,8 +58,10 @@ def main(argv=None):
         states = " ".join(str(b["state"]) for b in mine)
         print(f"CORNER ctx {c}: states per superframe {states}")
 
-        # the pilot rule is off until frame lock
-        early = [b for b in mine if not b["framed"] and b["slips"]]
+        # the pilot rule is off until frame lock, which a superframe reports
+        # as framed only when it held it from its first beat
+        early = [b for i, b in enumerate(mine) if not b["framed"] and b["slips"]
+                 and not (i + 1 < len(mine) and mine[i + 1]["framed"])]
         if early:
             print(f"CORNER FAIL ctx {c}: slip correction without frame lock at cycle "
                   f"{early[0]['cycle']}")
@@ -109,11 +114,13 @@ def main(argv=None):
             slips = sum(b["slips"] for b in hit)
             print(f"CORNER ctx {c}: carrier step of {angle:+.3f} rad in superframe {sf}, "
                   f"{slips} slip corrections reported there")
-            if slips == 0:
+            if slips == 0 and c not in known.contexts:
                 print(f"CORNER FAIL ctx {c}: no slip correction for the carrier step")
-                failed = True
-    print("CORNER FAILED" if failed else "CORNER PASSED")
-    return 1 if failed else 0
+            failed |= known.fails(c, slips == 0, f"{slips} slip corrections at the step")
+    if failed:
+        print("CORNER FAILED")
+        return 1
+    return known.verdict(False)
 
 
 if __name__ == "__main__":

@@ -45,35 +45,42 @@ EXIT_KNOWN = 3
 # Known misses
 # ------------------------------------------------------------------------------
 class Known:
-    """Subcarriers whose miss of one figure is on the known-issues list."""
+    """Subcarriers whose miss of a figure is on the known-issues list."""
 
-    def __init__(self, words, figure, tag, nsc):
-        self.figure = figure
+    def __init__(self, words, figures, tag, nsc):
+        self.figures = (figures,) if isinstance(figures, str) else tuple(figures)
         self.tag = tag
-        self.contexts = set()
+        self.excused_by = {f: set() for f in self.figures}
         self.excused = False
+        allowed = " or ".join(f"{f}:C[,C]" for f in self.figures)
         for word in words:
             name, _, contexts = word.partition(":")
-            if name != figure or not contexts:
-                raise DumpError(f"--known {word}: this check excuses only {figure}:C[,C]")
+            if name not in self.figures or not contexts:
+                raise DumpError(f"--known {word}: this check excuses only {allowed}")
             try:
-                self.contexts |= {int(c) for c in contexts.split(",")}
+                self.excused_by[name] |= {int(c) for c in contexts.split(",")}
             except ValueError as exc:
                 raise DumpError(f"--known {word}: {exc}") from exc
-        if any(c < 0 or c >= nsc for c in self.contexts):
-            raise DumpError(f"--known {figure}: subcarriers {sorted(self.contexts)} "
-                            f"beyond the build's {nsc}")
+            if any(c < 0 or c >= nsc for c in self.excused_by[name]):
+                raise DumpError(f"--known {name}: subcarriers {sorted(self.excused_by[name])} "
+                                f"beyond the build's {nsc}")
 
-    def fails(self, c, missed, figure_text):
+    @property
+    def contexts(self):
+        """Subcarriers excused for the first figure."""
+        return self.excused_by[self.figures[0]]
+
+    def fails(self, c, missed, figure_text, figure=None):
         """True when a result of the figure fails the check."""
-        if c not in self.contexts:
+        figure = figure or self.figures[0]
+        if c not in self.excused_by[figure]:
             return missed
         if missed:
-            print(f"{self.tag} KNOWN ctx {c}: {self.figure} {figure_text}, "
+            print(f"{self.tag} KNOWN ctx {c}: {figure} {figure_text}, "
                   f"excused by the known-issues list")
             self.excused = True
         else:
-            print(f"{self.tag} EXEMPTION NOT NEEDED ctx {c}: {self.figure} {figure_text} "
+            print(f"{self.tag} EXEMPTION NOT NEEDED ctx {c}: {figure} {figure_text} "
                   f"is met")
         return False
 

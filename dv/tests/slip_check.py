@@ -17,7 +17,8 @@ A zero LLR decides nothing and is not counted as wrong. A run of more than
 fails the check. A case with carrier steps (jumps) must also report at least
 one repaired slip correction (status field slips_repaired, err_flags bits
 7 to 3) on every context. --known burst:C[,C] excuses the bursts of the
-subcarriers named, as in llr_ber.py, with exit status 3.
+subcarriers named, and --known repaired:C[,C] their want of a repaired
+correction, as in llr_ber.py, with exit status 3.
 """
 
 import sys
@@ -50,11 +51,12 @@ def longest_run(wrong):
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
     parser.add_argument("--burst", type=int, default=BURST)
-    parser.add_argument("--known", action="append", default=[], metavar="burst:C[,C]")
+    parser.add_argument("--known", action="append", default=[],
+                        metavar="burst:C[,C] or repaired:C[,C]")
     args = parser.parse_args(argv)
 
     try:
-        known = llr_ber.Known(args.known, "burst", "SLIP", args.nsc)
+        known = llr_ber.Known(args.known, ("burst", "repaired"), "SLIP", args.nsc)
         subcarriers, beats, head, llr = osd_dumps.load_all(args)
     except DumpError as exc:
         print(f"SLIP ERROR {exc}")
@@ -103,9 +105,11 @@ def main(argv=None):
                     print(f"SLIP FAIL ctx {c}: a burst of {worst[pol][0]} wrong symbols on {name}")
         failed |= known.fails(c, longest > args.burst,
                               f"longest run {longest} symbols, limit {args.burst}")
-        if stepped and repaired == 0:
+        if stepped and repaired == 0 and c not in known.excused_by["repaired"]:
             print(f"SLIP FAIL ctx {c}: carrier steps but no repaired slip correction")
-            failed = True
+        if stepped:
+            failed |= known.fails(c, repaired == 0, f"{repaired} repaired slip corrections",
+                                  "repaired")
     return known.verdict(failed)
 
 
