@@ -57,6 +57,7 @@ module osd_ctx_fsm
     logic              cma_entry;
     logic              parity_flip;
     logic              win_start;
+    logic              search_hold;
     logic              init;
     logic              orth;
     logic [1:0]        shift_row;
@@ -133,7 +134,6 @@ module osd_ctx_fsm
   logic [RUN_W-1:0] snr_run_next;
   logic [RUN_W-1:0] run_limit;
   logic             lost;
-  logic             miss_fail;
   logic             own_rsp;
   logic [      3:0] k_next;
 
@@ -155,8 +155,6 @@ module osd_ctx_fsm
     snr_run_next = evt.snr_low ? q.snr_run + 1'b1 : '0;
     lost         = evt.buf_error || evt.wd_expired ||
                    (evt.sf_closed && ((hdr_run_next >= run_limit) || (snr_run_next >= run_limit)));
-    miss_fail    = !q.framed && hdr_sf_miss && !(q.edge_flag && !q.edge_used) &&
-                   (q.miss_count >= 2'd1);
   end
 
   always_comb begin
@@ -166,6 +164,7 @@ module osd_ctx_fsm
     d.cma_entry   = 1'b0;
     d.parity_flip = 1'b0;
     d.win_start   = 1'b0;
+    d.search_hold = 1'b0;
     d.init        = 1'b0;
     d.orth        = 1'b0;
     d.shift_row   = 2'b00;
@@ -250,9 +249,9 @@ module osd_ctx_fsm
       LOCK_SYNC: begin
         if (expire) begin
           go_fail = 1'b1;
-        end else if (evt.buf_error && !miss_fail) begin
+        end else if (evt.buf_error) begin
           // The flush dropped samples, so the frame position found so far is stale
-          go_cma = 1'b1;
+          go_fail = 1'b1;
         end else begin
           if (rpt.slot_done) begin
             if (mode == MODE_RDE) begin
@@ -262,27 +261,33 @@ module osd_ctx_fsm
             end
           end
 
-          if (sync.valid) begin
-            d.framed = 1'b1;
-          end
+          // A search result found before the retry word lands belongs to the old word
+          if (q.search_hold) begin
+            d.search_hold = !rpt.freq_done;
+          end else begin
+            if (sync.valid) begin
+              d.framed = 1'b1;
+            end
 
-          // Polarizations one symbol apart
-          if (!q.framed && hdr_shift != 2'b00) begin
-            d.shift_row = hdr_shift;
-          end
+            // Polarizations one symbol apart
+            if (!q.framed && hdr_shift != 2'b00) begin
+              d.shift_row = hdr_shift;
+            end
 
-          // Header search misses before frame lock
-          if (!q.framed && hdr_sf_miss) begin
-            if (q.edge_flag && !q.edge_used) begin
-              d.apply_freq = 1'b1;
-              d.freq = q.foe_word[NCO_W-1] ? q.foe_word + QUARTER_RATE : q.foe_word - QUARTER_RATE;
-              d.foe_word = d.freq;
-              d.edge_used = 1'b1;
-              d.miss_count = '0;
-            end else if (q.miss_count >= 2'd1) begin
-              go_fail = 1'b1;
-            end else begin
-              d.miss_count = q.miss_count + 1'b1;
+            // Header search misses before frame lock
+            if (!q.framed && hdr_sf_miss) begin
+              if (q.edge_flag && !q.edge_used) begin
+                d.apply_freq = 1'b1;
+                d.freq = q.foe_word[NCO_W-1] ? q.foe_word + QUARTER_RATE : q.foe_word - QUARTER_RATE;
+                d.foe_word = d.freq;
+                d.edge_used = 1'b1;
+                d.miss_count = '0;
+                d.search_hold = 1'b1;
+              end else if (q.miss_count >= 2'd1) begin
+                go_fail = 1'b1;
+              end else begin
+                d.miss_count = q.miss_count + 1'b1;
+              end
             end
           end
 
@@ -404,6 +409,8 @@ module osd_ctx_fsm
     ctl.cma_entry     = q.cma_entry;
     ctl.parity_flip   = q.parity_flip;
     ctl.snr_win_start = q.win_start;
+    ctl.search_hold   = q.search_hold;
+    ctl.lol           = lol;
 
     cmd               = '0;
     cmd.init          = q.init;

@@ -233,6 +233,8 @@ package osd_pkg;
     logic        cma_entry;      // entry to CMA, one cycle
     logic        parity_flip;    // CMA restart on the other sample parity, one cycle
     logic        snr_win_start;  // start a short SNR window, one cycle
+    logic        search_hold;    // header search held until a retry word lands
+    logic        lol;            // loss of lock counted in this cycle, decoded
   } osd_ctx_ctl_t;
 
   // ---------------------------------------------------------------------------

@@ -316,6 +316,7 @@ class osd_ctx_fsm_model;
   bit                 parity_flip;
   bit                 spread_done;
   bit                 win_start;
+  bit                 hold;
   bit                 init;
   bit                 orth;
   bit                 apply;
@@ -349,6 +350,7 @@ class osd_ctx_fsm_model;
   int unsigned        n_flips;
   int unsigned        n_flip_over_sing;
   int unsigned        n_flip_expired;
+  int unsigned        n_holds;
 
   function new(int unsigned c);
     ctx = c;
@@ -358,7 +360,7 @@ class osd_ctx_fsm_model;
 
   function void reset_all();
     state = LOCK_OFF;
-    {en_prev, pend, clear, cma_entry, parity_flip, spread_done, win_start, init, orth, apply,
+    {en_prev, pend, clear, cma_entry, parity_flip, spread_done, win_start, hold, init, orth, apply,
      foe_req, sing_check, sing_wait, foe_got, edge_flag, edge_used, framed, win_run} = '0;
     freq = 0;
     settle = 0;
@@ -404,6 +406,7 @@ class osd_ctx_fsm_model;
     ctl.cma_entry = cma_entry;
     ctl.parity_flip = parity_flip;
     ctl.snr_win_start = win_start;
+    ctl.search_hold = hold;
     cmd = '0;
     cmd.init = init;
     cmd.orth = orth;
@@ -430,7 +433,9 @@ class osd_ctx_fsm_model;
     osd_lock_e   st;
 
     bit          clr_now;
+    bit          hold_q;
     clr_now = clear;
+    hold_q = hold;
     lol = 0;
     visits[state]++;
     md = mode(cfg);
@@ -444,10 +449,11 @@ class osd_ctx_fsm_model;
     expire = tick && (state inside {LOCK_CMA, LOCK_FOE, LOCK_SYNC}) &&
         (sat(acq + 1, 65535) >= glb.acq_window);
 
-    // pulses last one cycle
+    // pulses last one cycle, the search hold lasts only in SYNC
     cma_entry = 0;
     parity_flip = 0;
     win_start = 0;
+    hold = 0;
     init = 0;
     orth = 0;
     apply = 0;
@@ -537,10 +543,10 @@ class osd_ctx_fsm_model;
         end
       end
       LOCK_SYNC: begin
-        bit miss_fail;
-        miss_fail = !framed && hdr_sf_miss && !(edge_flag && !edge_used) && miss >= 1;
+        bit held;
+        held = hold_q;
         if (expire) go_fail = 1;
-        else if (evt.buf_error && !miss_fail) go_cma = 1;
+        else if (evt.buf_error) go_fail = 1;
         else begin
           bit fr;
           int unsigned dd_now;
@@ -550,16 +556,22 @@ class osd_ctx_fsm_model;
             if (md == MODE_RDE) rde = sat(rde + rpt.updates, 8191);
             else dd = sat(dd + rpt.updates, 8191);
           end
-          if (sync.valid) framed = 1;
-          if (!fr && hdr_sf_miss) begin
-            if (edge_flag && !edge_used) begin
-              apply = 1;
-              freq = foe_word[31] ? foe_word + 32'h2000_0000 : foe_word - 32'h2000_0000;
-              foe_word = freq;
-              edge_used = 1;
-              miss = 0;
-            end else if (miss >= 1) go_fail = 1;
-            else miss++;
+          // search results wait for the retry word
+          if (held) hold = !rpt.freq_done;
+          else begin
+            if (sync.valid) framed = 1;
+            if (!fr && hdr_sf_miss) begin
+              if (edge_flag && !edge_used) begin
+                apply = 1;
+                freq = foe_word[31] ? foe_word + 32'h2000_0000 : foe_word - 32'h2000_0000;
+                foe_word = freq;
+                edge_used = 1;
+                miss = 0;
+                hold = 1;
+                n_holds++;
+              end else if (miss >= 1) go_fail = 1;
+              else miss++;
+            end
           end
           if (win_run) begin
             if (evt.snr_win_done) begin
@@ -878,6 +890,8 @@ module tb_osd_ctx_fsm_bench
       #1;
       for (int c = 0; c < NSC; c++) begin
         model[c].expect_out(ctx_cfg[c], reset_req[c], e_ctl, e_cmd, e_cnt);
+        // the decoded loss of lock is checked against lol after the model step
+        e_ctl.lol = lol[c];
 
         // requests that wait for the superframe being sent, by kind
         if (!model[c].pend && ctl[c].clear_pending) begin
@@ -930,7 +944,7 @@ module tb_osd_ctx_fsm_bench
                       foe_rsp, sync[c], hdr_sf_miss[c], sing_done[c], sing_flag[c]);
 
         // loss-of-lock event, decided by this cycle's inputs
-        if (lol[c] !== model[c].lol) begin
+        if (lol[c] !== model[c].lol || ctl[c].lol !== model[c].lol) begin
           errors++;
           if (errors < 10)
             $display("lol mismatch ctx %0d t=%0d: dut %b model %b", c, t, lol[c], model[c].lol);
@@ -994,6 +1008,16 @@ module tb_osd_ctx_fsm_bench
     $display(
         "fsm bench: clears %0d edge responses %0d losses of lock %0d, %0d saturated (%0d presets), errors %0d",
         n_clear, n_edge, n_lol, n_lol_sat, presets, errors);
+    begin
+      int holds;
+      holds = 0;
+      for (int c = 0; c < NSC; c++) holds += model[c].n_holds;
+      $display("fsm bench: search holds after an edge retry %0d", holds);
+      if (holds < 5) begin
+        errors++;
+        $display("fsm bench: fewer than five search holds");
+      end
+    end
     if (n_lol_sat < 2) begin
       errors++;
       $display("fsm bench: fewer than two losses of lock with a saturated counter");
@@ -1132,6 +1156,8 @@ module tb_osd_ctx_lock_bench
   bit inj_buf_error;
   bit inj_miss;
   bit inj_win;
+  bit inj_sync;
+  bit edge_rsp;
 
   function automatic logic signed [SYM_W-1:0] qpsk(bit negative);
     int v;
@@ -1161,6 +1187,7 @@ module tb_osd_ctx_lock_bench
       foe_rsp.valid = 1'b1;
       foe_rsp.ok    = 1'b1;
       foe_rsp.freq  = 32'h0123_4000;
+      foe_rsp.at_edge = edge_rsp;
     end
     if (cmd.apply_freq) freq_left = 4;
     else if (freq_left > 0 && --freq_left == 0) rpt.freq_done = 1'b1;
@@ -1171,6 +1198,7 @@ module tb_osd_ctx_lock_bench
       sync.valid = 1'b1;
       locked     = 1'b1;
     end
+    if (inj_sync) sync.valid = 1'b1;
 
     // beat without gaps, header symbols only once frame lock is held
     cpr_beat                 = '0;
@@ -1208,6 +1236,7 @@ module tb_osd_ctx_lock_bench
     inj_buf_error    = 1'b0;
     inj_miss         = 1'b0;
     inj_win          = 1'b0;
+    inj_sync         = 1'b0;
     cyc++;
   endtask
 
@@ -1226,7 +1255,8 @@ module tb_osd_ctx_lock_bench
     ctx_cfg.hdr_thresh     = 8'd100;
     ctx_cfg.llr_scale_qpsk = 8'd40;
     ctx_cfg.llr_scale_16qam = 8'd128;
-    {round_tick, hdr_sf_miss, sing_done, mask_win, inj_buf_error, inj_miss, inj_win} = '0;
+    {round_tick, hdr_sf_miss, sing_done, mask_win, inj_buf_error, inj_miss, inj_win, inj_sync,
+     edge_rsp} = '0;
     rpt      = '0;
     foe_rsp  = '0;
     sync     = '0;
@@ -1259,6 +1289,16 @@ module tb_osd_ctx_lock_bench
       errors++;
       $display("lock bench: %s, state %0d cma_entry %b, expected %0d %b", what, ctl.state,
                ctl.cma_entry, state, entry);
+    end
+  endtask
+
+  task automatic expect_counts(osd_ctx_cnt_t prev, int locks, int attempts, int failures,
+                              string what);
+    if (cnt.lol_count != prev.lol_count || cnt.lock_count != prev.lock_count + 16'(locks) ||
+        cnt.attempts != prev.attempts + 16'(attempts) ||
+        cnt.failures != prev.failures + 16'(failures)) begin
+      errors++;
+      $display("lock bench: %s, counters %p, before %p", what, cnt, prev);
     end
   endtask
 
@@ -1302,18 +1342,14 @@ module tb_osd_ctx_lock_bench
       end
     end
 
-    // Buffer error in SYNC after frame lock: entry to CMA, no loss of lock counted
+    // Buffer error in SYNC after frame lock: a failed attempt, no loss of lock counted
     to_window(40);
     prev          = cnt;
     inj_buf_error = 1'b1;
     step();
     step();
-    expect_state(LOCK_CMA, 1'b1, "buffer error in SYNC");
-    if (cnt.lol_count != prev.lol_count || cnt.attempts != prev.attempts + 1) begin
-      errors++;
-      $display("lock bench: buffer error in SYNC counted lol %0d attempts %0d", cnt.lol_count,
-               cnt.attempts);
-    end
+    expect_state(LOCK_BACKOFF, 1'b0, "buffer error in SYNC");
+    expect_counts(prev, 0, 0, 1, "buffer error in SYNC");
 
     // beside a passing SNR window the buffer error wins
     to_window(40);
@@ -1322,33 +1358,92 @@ module tb_osd_ctx_lock_bench
     inj_win       = 1'b1;
     step();
     step();
-    expect_state(LOCK_CMA, 1'b1, "buffer error beside a window pass");
-    if (cnt.lock_count != prev.lock_count) begin
-      errors++;
-      $display("lock bench: window pass beside a buffer error counted a lock");
-    end
+    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside a window pass");
+    expect_counts(prev, 0, 0, 1, "buffer error beside a window pass");
 
-    // an expiry in the same cycle wins
+    // an expiry in the same cycle is one failure
     to_window(40);
     while (!((cyc % (ROUND_SLOTS * CFG.slot_cycles)) == 0)) step();
+    prev               = cnt;
     glb_cfg.acq_window = 16'd1;
     inj_buf_error      = 1'b1;
     step();
     step();
     expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside an expiry");
+    expect_counts(prev, 0, 0, 1, "buffer error beside an expiry");
 
-    // a second header miss before frame lock wins, the first one does not
+    // a second header miss before frame lock, beside a buffer error, is one failure
     restart(4, BEATS + 10);
     run_to(LOCK_SYNC, 20000, "SYNC not reached");
     inj_miss = 1'b1;
     step();
     step();
     expect_state(LOCK_SYNC, 1'b0, "first header miss");
+    prev          = cnt;
     inj_miss      = 1'b1;
     inj_buf_error = 1'b1;
     step();
     step();
     expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside a header miss failure");
+    expect_counts(prev, 0, 0, 1, "buffer error beside a header miss failure");
+
+    // Repeated buffer errors in SYNC back off for longer each time
+    restart(4, BEATS + 10);
+    glb_cfg.backoff_base = 8'd2;
+    for (int n = 1; n <= 3; n++) begin
+      run_to(LOCK_SYNC, 400000, "SYNC not reached after a backoff");
+      inj_buf_error = 1'b1;
+      step();
+      step();
+      expect_state(LOCK_BACKOFF, 1'b0, "repeated buffer error in SYNC");
+      if (u_fsm.q.k != 4'((n < 2) ? n : 2) || cnt.failures != 16'(n)) begin
+        errors++;
+        $display("lock bench: buffer error %0d in SYNC, backoff exponent %0d, failures %0d", n,
+                 u_fsm.q.k, cnt.failures);
+      end
+    end
+
+    // Edge retry: the search is held from the retry until its word lands, and
+    // a sync or miss reported meanwhile belongs to the old word
+    restart(4, BEATS + 10);
+    edge_rsp = 1'b1;
+    run_to(LOCK_SYNC, 20000, "SYNC not reached");
+    inj_miss = 1'b1;
+    step();
+    step();
+    if (!cmd.apply_freq || !ctl.search_hold) begin
+      errors++;
+      $display("lock bench: edge retry apply %b search_hold %b", cmd.apply_freq, ctl.search_hold);
+    end
+    inj_sync = 1'b1;
+    inj_miss = 1'b1;
+    step();
+    while (!rpt.freq_done && cyc < 400000) begin
+      if (!ctl.search_hold || ctl.state != LOCK_SYNC || u_fsm.q.framed || u_fsm.q.miss_count != 0)
+      begin
+        errors++;
+        $display("lock bench: during the retry hold %b state %0d framed %b misses %0d",
+                 ctl.search_hold, ctl.state, u_fsm.q.framed, u_fsm.q.miss_count);
+      end
+      step();
+    end
+    if (!ctl.search_hold) begin
+      errors++;
+      $display("lock bench: search hold fell before freq_done");
+    end
+    step();
+    if (ctl.search_hold || u_fsm.q.framed) begin
+      errors++;
+      $display("lock bench: after freq_done search_hold %b framed %b", ctl.search_hold,
+               u_fsm.q.framed);
+    end
+    inj_sync = 1'b1;
+    step();
+    step();
+    if (!u_fsm.q.framed) begin
+      errors++;
+      $display("lock bench: sync after the retry word did not set frame lock");
+    end
 
     $display("lock bench: errors %0d", errors);
     @(negedge clk);
