@@ -14,7 +14,7 @@ module osd_acq_hdr
     // Matches needed of 64
     input logic [HDR_COUNT_W-1:0] sync_thresh,
 
-    // Only the state, clear, cma_entry, tag and quadrants are used
+    // Only the state, clear, cma_entry, search_hold, tag and quadrants are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  osd_ctx_ctl_t ctl,
     input  cpr_beat_t    cpr_beat,
@@ -38,9 +38,11 @@ module osd_acq_hdr
   localparam int unsigned HDR_BEATS = HDR_LEN / P;
   localparam int unsigned FILL_BEATS = HDR_BEATS + 2;
   localparam int unsigned SF_BEATS = SF_SYMBOLS / P;
+  localparam int unsigned MISS_BEATS = SF_BEATS + HDR_BEATS + 1;
+  localparam int unsigned MARK_STAGES = 6;
   localparam int unsigned COUNT_W = $clog2(HDR_LEN + 1);
   localparam int unsigned SCORE_W = COUNT_W + 1;
-  localparam int unsigned MISS_W = $clog2(SF_BEATS + 1);
+  localparam int unsigned MISS_W = $clog2(MISS_BEATS + 1);
   localparam int unsigned FILL_W = $clog2(FILL_BEATS + 1);
   localparam int unsigned NUM_HYP = 2 * P;
   localparam int unsigned HYP_PAD = 1 << $clog2(NUM_HYP);
@@ -74,7 +76,7 @@ module osd_acq_hdr
   // ---------------------------------------------------------------------------
   // Search control
   // ---------------------------------------------------------------------------
-  logic                   in_sync_q;
+  logic                   in_search_q;
   logic [NCO_EPOCH_W-1:0] epoch_q;
   logic                   current;
   logic                   done_q;
@@ -88,32 +90,37 @@ module osd_acq_hdr
   logic [     FILL_W-1:0] fill_q;
   logic [     MISS_W-1:0] miss_q;
   logic [     MISS_W-1:0] miss_next;
+  logic                   mark_in;
+  logic [  MARK_STAGES:1] mark_q;
 
   // A new acquisition word restarts an open search, so that neither the
   // window nor the miss count holds beats of two words
   assign current = cpr_beat.tag.nco_epoch == nco_epoch;
-  assign restart = (ctl.state == LOCK_SYNC) && (!in_sync_q || (!done_q && nco_epoch != epoch_q));
-  assign active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && (restart || !done_q);
-  assign flush   = !active || restart;
-  assign accept  = active && cpr_beat.valid && current;
-  assign report  = sync.valid || (shift != 2'b00);
+  assign restart = (ctl.state == LOCK_SYNC) && !ctl.search_hold &&
+                   (!in_search_q || (!done_q && nco_epoch != epoch_q));
+  assign active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && !ctl.search_hold &&
+                   (restart || !done_q);
+  assign flush = !active || restart;
+  assign accept = active && cpr_beat.valid && current;
+  assign report = sync.valid || (shift != 2'b00);
 
+  // The last beat of a miss period is marked, and its pulse waits for that
+  // beat's own evaluation, so a header straddling the period end still counts
   always_comb begin
     miss_next = (restart ? '0 : miss_q) + MISS_W'(accept);
+    mark_in   = !(report && !restart) && (miss_next == MISS_W'(MISS_BEATS));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_sync_q <= 1'b0;
-      epoch_q   <= '0;
-      done_q    <= 1'b0;
-      fill_q    <= '0;
-      miss_q    <= '0;
-      sf_miss   <= 1'b0;
+      in_search_q <= 1'b0;
+      epoch_q     <= '0;
+      done_q      <= 1'b0;
+      fill_q      <= '0;
+      miss_q      <= '0;
     end else begin
-      in_sync_q <= (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry;
-      epoch_q   <= nco_epoch;
-      sf_miss   <= 1'b0;
+      in_search_q <= (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && !ctl.search_hold;
+      epoch_q     <= nco_epoch;
 
       if (!active) begin
         done_q <= done_q && (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry;
@@ -130,11 +137,8 @@ module osd_acq_hdr
         fill_q <= fill_q + 1'b1;
       end
 
-      if (report && !restart) begin
+      if ((report && !restart) || mark_in) begin
         miss_q <= '0;
-      end else if (miss_next == MISS_W'(SF_BEATS)) begin
-        miss_q  <= '0;
-        sf_miss <= 1'b1;
       end else begin
         miss_q <= miss_next;
       end
@@ -348,6 +352,20 @@ module osd_acq_hdr
     end
   end
 
+  // Miss marks travel beside the valid bits and die at a report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q  <= '0;
+      sf_miss <= 1'b0;
+    end else begin
+      mark_q[1] <= mark_in;
+      for (int k = 2; k <= MARK_STAGES; k++) begin
+        mark_q[k] <= mark_q[k-1] && !flush && !report;
+      end
+      sf_miss <= mark_q[MARK_STAGES] && !flush && !report && !fire;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -424,6 +442,19 @@ module osd_acq_hdr
   endproperty
   a_one_epoch :
   assert property (p_one_epoch);
+
+  property p_hold_silent;
+    @(posedge clk) disable iff (!rst_n)
+    ctl.search_hold |=> !sync.valid && (shift == 2'b00) && !sf_miss;
+  endproperty
+  a_hold_silent :
+  assert property (p_hold_silent);
+
+  property p_miss_alone;
+    @(posedge clk) disable iff (!rst_n) sf_miss |-> !report;
+  endproperty
+  a_miss_alone :
+  assert property (p_miss_alone);
 `endif
 
 endmodule

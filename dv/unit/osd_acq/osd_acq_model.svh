@@ -12,6 +12,7 @@ class acq_model;
   int                 p;
   int                 points;
   int                 sf_beats;
+  int                 miss_beats;
   int                 fill_beats;
   int                 foe_beats;
   int                 foe_tail;
@@ -43,6 +44,7 @@ class acq_model;
   bit        done      [];
   int        fill      [];
   int        miss      [];
+  longint    marks     []    [$];  // due cycles of miss marks in flight
   int        epoch_last[];   // nco_epoch of the previous cycle
   int        sync_thresh[];  // header matches to pass, of 64, per context
   hdr_item_t hq        []    [$];
@@ -79,6 +81,7 @@ class acq_model;
     p          = cfg.p;
     points     = 256 / p;
     sf_beats   = 8192 / p;
+    miss_beats = sf_beats + 64 / p + 1;
     fill_beats = 64 / p + 2;
     foe_beats  = 2048 / p;
     foe_tail   = 256 / p + 52;
@@ -87,6 +90,7 @@ class acq_model;
     done       = new[nsc];
     fill       = new[nsc];
     miss       = new[nsc];
+    marks      = new[nsc];
     epoch_last = new[nsc];
     sync_thresh = new[nsc];
     foreach (sync_thresh[c]) sync_thresh[c] = 48;
@@ -213,23 +217,29 @@ class acq_model;
     end
     if (is_sync) done[c] = 1;
 
-    // Only beats of the current epoch, and a new epoch restarts an open search
-    restart = (ctl.state == LOCK_SYNC) && (!in_sync[c] || (!done[c] && epoch != epoch_last[c]));
-    active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && (restart || !done[c]);
+    // Only beats of the current epoch, a new epoch restarts an open search,
+    // and a search hold stops the search and restarts it when it falls
+    restart = (ctl.state == LOCK_SYNC) && !ctl.search_hold &&
+              (!in_sync[c] || (!done[c] && epoch != epoch_last[c]));
+    active  = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && !ctl.search_hold &&
+              (restart || !done[c]);
     flush   = !active || restart;
     accept  = active && beat.valid && (int'(beat.tag.nco_epoch) == epoch);
 
     if (flush) begin
       hq[c].delete();
     end
+    if (flush || report) begin
+      marks[c].delete();
+    end
 
-    // Miss counter
+    // Miss counter, the pulse comes with the last beat's own evaluation
     miss_next = (restart ? 0 : miss[c]) + int'(accept);
     if (report && !restart) begin
       miss[c] = 0;
-    end else if (miss_next == sf_beats) begin
+    end else if (miss_next == miss_beats) begin
       miss[c] = 0;
-      exp_miss[c][now+1] = 1;
+      marks[c].push_back(now + 7);
     end else begin
       miss[c] = miss_next;
     end
@@ -260,13 +270,18 @@ class acq_model;
     end else if (restart) begin
       done[c] = 0;
     end
-    in_sync[c] = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry;
+    in_sync[c] = (ctl.state == LOCK_SYNC) && !ctl.clear && !ctl.cma_entry && !ctl.search_hold;
     epoch_last[c] = epoch;
 
     // An evaluation due next cycle can no longer be dropped
     if (hq[c].size() > 0 && hq[c][0].due == now + 1) begin
       if (hq[c][0].is_sync) exp_sync[c][now+1] = hq[c][0].sync;
       else exp_shift[c][now+1] = hq[c][0].shift;
+    end else if (marks[c].size() > 0 && marks[c][0] == now + 1) begin
+      exp_miss[c][now+1] = 1;
+    end
+    if (marks[c].size() > 0 && marks[c][0] == now + 1) begin
+      void'(marks[c].pop_front());
     end
   endfunction
 

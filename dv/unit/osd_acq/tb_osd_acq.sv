@@ -18,6 +18,7 @@ module tb_osd_acq;
   // Second context of the two-context cases, context 0 itself when NSC is 1
   localparam int unsigned OTHER = NSC - 1;
   localparam int unsigned SF_BEATS = SF_SYMBOLS / P;
+  localparam int unsigned MISS_BEATS = SF_BEATS + HDR_SYMBOLS / P + 1;
   localparam int unsigned HDR_LAT = 7;
   localparam int unsigned SING_LAT = 9;
   localparam int unsigned FOE_TAIL = 256 / P + 52;
@@ -220,12 +221,15 @@ acq_model model;
   int sing_seen;
   int sing_flags;
   osd_foe_rsp_t last_rsp;
+  int current_hist[$];
 
   task automatic step();
     for (int c = 0; c < NSC; c++) begin
       drive_cpr(c);
       drive_eq(c);
     end
+    current_hist.push_back(hs[0].current);
+    if (current_hist.size() > 16) void'(current_hist.pop_front());
     model.step(cycle, glb_cfg, ctl, foe_req, eq_beat, cpr_beat, nco_epoch, rpt, sing_check);
     @(negedge clk);
     cycle++;
@@ -455,10 +459,12 @@ acq_model model;
       hs[0].epoch   = hs[0].epoch + 1;
       hs[0].current = 0;
       while (miss_seen[0] == misses && cycle < stale_at + 2 * SF_BEATS) step();
-      if (miss_seen[0] != misses + 1 || hs[0].current != SF_BEATS || sync_seen[0] != syncs) begin
+      // the pulse comes in the cycle the evaluation of the period's last beat would report
+      if (miss_seen[0] != misses + 1 || current_hist[$-(HDR_LAT-1)] != MISS_BEATS ||
+          sync_seen[0] != syncs) begin
         $display(
             "ERROR: miss after %0d beats of the new word (%0d misses, %0d syncs), expected %0d",
-            hs[0].current, miss_seen[0] - misses, sync_seen[0] - syncs, SF_BEATS);
+            current_hist[$-(HDR_LAT-1)], miss_seen[0] - misses, sync_seen[0] - syncs, MISS_BEATS);
         errors++;
       end
       set_state(0, LOCK_CMA);
@@ -466,6 +472,95 @@ acq_model model;
     end
     hs[0].epoch  = 0;
     nco_epoch[0] = '0;
+    test_miss_period();
+    test_search_hold();
+  endtask
+
+  // A header whose start lies in the last beat position of the first miss
+  // period is found without a miss, one beat later gives a miss and then a sync
+  task automatic test_miss_period();
+    for (int late = 0; late < 2; late++) begin
+      int syncs;
+      int misses;
+      int miss_cycle;
+      int sync_cycle;
+      $display("[%0d] header at the end of the miss period, one beat late %0d", cycle, late);
+      header_case(0, 0, 1, 2, 0, 0);
+      hs[0].hdr_at = (SF_BEATS + late) * P + $urandom_range(P - 1);
+      syncs = sync_seen[0];
+      misses = miss_seen[0];
+      miss_cycle = -1;
+      sync_cycle = -1;
+      set_state(0, LOCK_SYNC);
+      while (sync_seen[0] == syncs && cycle < WATCHDOG - 100) begin
+        step();
+        if (miss_seen[0] != misses && miss_cycle < 0) miss_cycle = int'(cycle);
+      end
+      sync_cycle = int'(cycle);
+      if (sync_seen[0] != syncs + 1 || miss_seen[0] != misses + late ||
+          (late != 0 && miss_cycle >= sync_cycle)) begin
+        $display("ERROR: header one beat late %0d: %0d syncs, %0d misses (cycles %0d, %0d)", late,
+                 sync_seen[0] - syncs, miss_seen[0] - misses, miss_cycle, sync_cycle);
+        errors++;
+      end
+      set_state(0, LOCK_CMA);
+      run(4);
+    end
+  endtask
+
+  // A search hold accepts nothing, drops the evaluation in flight and
+  // restarts the search with an empty window when it falls
+  task automatic test_search_hold();
+    int syncs;
+    int misses;
+    $display("[%0d] search hold over a header and its evaluation", cycle);
+    for (int delay = 0; delay < 2; delay++) begin
+      header_case(0, 1, 0, 3, 0, 0);
+      syncs  = sync_seen[0];
+      misses = miss_seen[0];
+      set_state(0, LOCK_SYNC);
+      // hold from the beat that completes the header, or HDR_LAT - 2 cycles later
+      while ((hs[0].pos < hs[0].hdr_at + 64) && cycle < WATCHDOG - 100) step();
+      if (delay != 0) run(HDR_LAT - 2);
+      ctl[0].search_hold = 1'b1;
+      run(SF_BEATS + SF_BEATS / 2);
+      if (sync_seen[0] != syncs || miss_seen[0] != misses) begin
+        $display("ERROR: search hold %0d gave %0d syncs and %0d misses", delay,
+                 sync_seen[0] - syncs, miss_seen[0] - misses);
+        errors++;
+      end
+      // the window starts empty, so the next header is found only in full
+      ctl[0].search_hold = 1'b0;
+      hs[0].hdr_at = hs[0].pos + 200;
+      run(200 / P + 120);
+      if (sync_seen[0] != syncs + 1 || miss_seen[0] != misses) begin
+        $display("ERROR: after the hold %0d syncs and %0d misses", sync_seen[0] - syncs,
+                 miss_seen[0] - misses);
+        errors++;
+      end
+      set_state(0, LOCK_CMA);
+      run(4);
+    end
+
+    // a miss period restarts from zero when the hold falls
+    $display("[%0d] miss period after a search hold", cycle);
+    header_case(0, 0, 0, 0, 0, 0);
+    hs[0].hdr_at = 1 << 30;
+    misses = miss_seen[0];
+    set_state(0, LOCK_SYNC);
+    run(SF_BEATS / 2);
+    ctl[0].search_hold = 1'b1;
+    run(100);
+    ctl[0].search_hold = 1'b0;
+    hs[0].current = 0;
+    while (miss_seen[0] == misses && cycle < WATCHDOG - 100) step();
+    if (current_hist[$-(HDR_LAT-1)] != MISS_BEATS) begin
+      $display("ERROR: miss after %0d beats from the end of the hold, expected %0d",
+               current_hist[$-(HDR_LAT-1)], MISS_BEATS);
+      errors++;
+    end
+    set_state(0, LOCK_CMA);
+    run(4);
   endtask
 
 
