@@ -477,6 +477,7 @@ module osd_demap
   logic                    wd_q;
   logic                    close_evt;
   logic                    open_q;
+  logic                    tail_q;
   logic                    open_mod16_q;
   logic signed [SNR_W-1:0] sf_snr;
   logic signed [SNR_W-1:0] win_snr;
@@ -486,6 +487,7 @@ module osd_demap
   logic                    out_cut;
   logic                    out_sent;
   logic                    open_d;
+  logic                    tail_d;
   logic                    end_d;
 
   assign m7        = meta_q[7];
@@ -501,12 +503,14 @@ module osd_demap
     out_sent  = 1'b0;
     open_d    = open_q;
     end_d     = 1'b0;
+    tail_d    = tail_q && !(beat7 && m7.sof);
     if (open_q && close_evt) begin
       out_valid = 1'b1;
       out_last  = 1'b1;
       out_cut   = 1'b1;
       open_d    = 1'b0;
       end_d     = 1'b1;
+      tail_d    = !(beat7 && m7.sof);
     end else if (beat7) begin
       if (open_q && m7.sof) begin
         out_valid = 1'b1;
@@ -521,12 +525,13 @@ module osd_demap
         open_d    = !m7.last;
         end_d     = m7.last;
       end else if (m7.sof && m7.track && m7.framed && !ctl.clear_pending &&
-                   (ctl.state == LOCK_TRACK)) begin
+                   (ctl.state == LOCK_TRACK) && !ctl.lol) begin
         out_valid = 1'b1;
         out_sent  = 1'b1;
         open_d    = 1'b1;
       end else begin
-        end_d = m7.last;
+        // The rest of a cut superframe ends nothing
+        end_d = m7.last && !tail_q;
       end
     end
   end
@@ -544,6 +549,7 @@ module osd_demap
     if (!rst_n) begin
       wd_q         <= 1'b0;
       open_q       <= 1'b0;
+      tail_q       <= 1'b0;
       open_mod16_q <= 1'b0;
       llr          <= '0;
       last8_q      <= 1'b0;
@@ -563,6 +569,7 @@ module osd_demap
     end else begin
       wd_q   <= wd_expired;
       open_q <= open_d;
+      tail_q <= tail_d;
       if (!open_q && open_d) begin
         open_mod16_q <= m7.cfg.mod16;
       end
@@ -582,7 +589,7 @@ module osd_demap
 
       sf_closed <= end_d;
       hdr_miss <= end_d && framed_s7 && (hdr_s7 < hdr_thr_s7);
-      snr_low <= end_d && (sf_snr < $signed(snr_thr_s7));
+      snr_low <= end_d && framed_s7 && (sf_snr < $signed(snr_thr_s7));
       if (end_d) begin
         snr <= sf_snr;
       end
@@ -701,6 +708,28 @@ module osd_demap
 
   a_miss_framed :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_miss |-> sf_closed && framed8_q);
+
+  a_snr_low_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_low |-> sf_closed && framed8_q);
+
+  a_open_not_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q && ctl.lol |=> !open_q);
+
+  // a superframe ends once, so a sof beat reaches stage 8 between two ends
+  logic sof_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_seen_q <= 1'b1;
+    end else if (ctl.clear || (beat7 && m7.sof)) begin
+      sof_seen_q <= 1'b1;
+    end else if (end_d) begin
+      sof_seen_q <= 1'b0;
+    end
+  end
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) end_d |-> sof_seen_q);
 
   a_cut_beat_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

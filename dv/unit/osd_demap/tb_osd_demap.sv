@@ -227,6 +227,7 @@ module tb_osd_demap_bench #(
 
   // stage 8 state
   bit            m_open;
+  bit            m_tail;
   bit            m_open_mod16;
   bit            m_wd_prev;
   int            m_snr_reg;
@@ -247,6 +248,8 @@ module tb_osd_demap_bench #(
   int            n_beats_16qam;
   int            n_sof_sent;
   int            n_race;
+  int            n_tail;
+  int            n_tail_last;
 
   // ---------------------------------------------------------------------------
   // Model step for cycle k, inputs of cycle k
@@ -494,12 +497,16 @@ module tb_osd_demap_bench #(
     out_cut = 0;
     out_sent = 0;
     end_d = 0;
+    // the rest of a cut superframe ends nothing until the next sof beat
+    if (beat7 && c7.sof) m_tail = 0;
     if (m_open && close_evt) begin
       out_v = 1;
       out_last = 1;
       out_cut = 1;
       end_d = 1;
       m_open = 0;
+      m_tail = !(beat7 && c7.sof);
+      n_tail++;
     end else if (beat7) begin
       if (m_open && c7.sof) begin
         out_v = 1;
@@ -514,14 +521,15 @@ module tb_osd_demap_bench #(
         end_d = c7.last;
         m_open = !c7.last;
       end else if (c7.sof && c7.track && c7.framed && !ctl.clear_pending &&
-                   ctl.state == LOCK_TRACK) begin
+                   ctl.state == LOCK_TRACK && !ctl.lol) begin
         out_v = 1;
         out_sent = 1;
         m_open = 1;
         m_open_mod16 = c7.mod16;
         n_sent_sf++;
       end else begin
-        end_d = c7.last;
+        end_d = c7.last && !m_tail;
+        if (c7.last && m_tail) n_tail_last++;
       end
     end
     exp_open[k+1] = m_open;
@@ -552,7 +560,7 @@ module tb_osd_demap_bench #(
       exp_end_acc[k+1]   = a;
       exp_end_hmiss[k+1] = a.framed && (a.hdr < a.hdr_thr);
       exp_end_snr[k+1]   = osd_demap_ref::snr(a.es, a.ee);
-      exp_end_slow[k+1]  = exp_end_snr[k+1] < a.snr_thr;
+      exp_end_slow[k+1]  = a.framed && (exp_end_snr[k+1] < a.snr_thr);
       m_snr_reg          = exp_end_snr[k+1];
     end
     if (beat7 && c7.win_last && k >= 1) begin
@@ -721,8 +729,9 @@ module tb_osd_demap_bench #(
     errors = 0;
     n_off = 0;
     {n_sent_sf, n_beats_sent, n_status, n_cut, n_win, n_sat, n_beats_qpsk, n_beats_16qam} = '0;
-    {n_sof_sent, n_race} = '0;
+    {n_sof_sent, n_race, n_tail, n_tail_last} = '0;
     {m_cfg_valid, m_epoch, m_win_open, m_win_fresh, m_open, m_open_mod16, m_wd_prev, m_flag_buf, m_flag_wd} = '0;
+    m_tail = 0;
     {m_mod16, m_scale_qpsk, m_scale_16qam, m_snr_thr, m_hdr_thr, m_win_count, m_slip_count, m_snr_reg, m_sf_count} = '0;
     m_acc = '{default: 0};
     {m_gain_a, m_gain_b, m_upd_s} = '0;
@@ -907,6 +916,7 @@ module tb_osd_demap_bench #(
       int cut_at;
       int sof_before;
       int open_in_cma;
+      int records;
       while (!(llr_open && beat_idx == ((variant == 0) ? BEATS / 2 : 7))) begin
         @(negedge clk);
         ctl.state         = LOCK_TRACK;
@@ -924,6 +934,7 @@ module tb_osd_demap_bench #(
       cut_at      = -1;
       sof_before  = n_sof_sent;
       open_in_cma = 0;
+      records     = 0;
       for (int t = 0; t < 2 * BEATS + 40; t++) begin
         @(negedge clk);
         ctl.state     = LOCK_CMA;
@@ -934,18 +945,60 @@ module tb_osd_demap_bench #(
         #1;
         cycle_end();
         if (llr_open && t >= 1) open_in_cma++;
+        if (sts.tvalid) records++;
         if (llr.tvalid && llr.tuser.cut) begin
           cuts++;
           cut_at = t;
         end
       end
       // the closing beat of variant 0 is on the stream in the cycle after the entry
+      // variant 0 ends its cut superframe once, then the whole unsent one
       if (cuts != ((variant == 0) ? 1 : 0) || (variant == 0 && cut_at != 1) ||
-          n_sof_sent != sof_before || open_in_cma != 0) begin
+          n_sof_sent != sof_before || open_in_cma != 0 || (variant == 0 && records != 2)) begin
         errors++;
-        $display("tb_osd_demap p=%0d: CMA entry variant %0d cut %0d at %0d sof sent %0d open cycles %0d",
-                 P, variant, cuts, cut_at, n_sof_sent - sof_before, open_in_cma);
+        $display(
+            "tb_osd_demap p=%0d: CMA entry variant %0d cut %0d at %0d sof sent %0d open cycles %0d status %0d",
+            P, variant, cuts, cut_at, n_sof_sent - sof_before, open_in_cma, records);
       end
+    end
+
+    // Loss of lock counted in the cycle a sof beat reaches the framing stage,
+    // with the state still TRACK: the superframe is not opened, and the entry
+    // to CMA in the next cycle has nothing to close
+    begin
+      int sof_before;
+      int cuts;
+      while (!(cyc >= 7 && arr[cyc-7].valid && arr[cyc-7].sof && !arr[cyc-7].dropped)) begin
+        @(negedge clk);
+        ctl.state         = LOCK_TRACK;
+        ctl.clear         = 1'b0;
+        ctl.cma_entry     = 1'b0;
+        ctl.clear_pending = 1'b0;
+        ctl.snr_win_start = 1'b0;
+        sf_track          = 1'b1;
+        sf_framed         = 1'b1;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+      end
+      sof_before = n_sof_sent;
+      cuts       = 0;
+      for (int t = 0; t < 40; t++) begin
+        @(negedge clk);
+        ctl.lol       = (t == 0);
+        ctl.cma_entry = (t == 1);
+        ctl.state     = (t == 0) ? LOCK_TRACK : LOCK_CMA;
+        drive_beat(1'b1, 40);
+        #1;
+        cycle_end();
+        if (llr.tvalid && llr.tuser.cut) cuts++;
+      end
+      if (n_sof_sent != sof_before || cuts != 0) begin
+        errors++;
+        $display("tb_osd_demap p=%0d: loss of lock beside a sof beat, sof sent %0d cut %0d", P,
+                 n_sof_sent - sof_before, cuts);
+      end
+      ctl.lol = 1'b0;
     end
 
     // A superframe is framed only when all of its beats were framed, and
@@ -956,10 +1009,12 @@ module tb_osd_demap_bench #(
       int got;
       bit got_framed;
       bit got_miss;
+      bit got_low;
       while (beat_idx != BEATS - 12) begin
         @(negedge clk);
         ctl.state          = LOCK_TRACK;
         ctx_cfg.hdr_thresh = 8'd200;
+        ctx_cfg.snr_thresh = 16'h7F00;
         ctl.clear         = 1'b0;
         ctl.clear_pending = 1'b0;
         ctl.snr_win_start = 1'b0;
@@ -979,6 +1034,7 @@ module tb_osd_demap_bench #(
         drive_beat(1'b1, 40);
         #1;
         cycle_end();
+        if (sf_closed) got_low = snr_low;
         if (sts.tvalid) begin
           got++;
           got_framed = sts.tdata.framed;
@@ -986,10 +1042,11 @@ module tb_osd_demap_bench #(
         end
       end
       unframed_at = -1;
-      if (got != 2 || got_framed != (variant == 2) || got_miss != (variant == 2)) begin
+      if (got != 2 || got_framed != (variant == 2) || got_miss != (variant == 2) ||
+          got_low != (variant == 2)) begin
         errors++;
-        $display("tb_osd_demap p=%0d: framed variant %0d status %0d framed %b miss %b", P, variant,
-                 got, got_framed, got_miss);
+        $display("tb_osd_demap p=%0d: framed variant %0d status %0d framed %b miss %b snr_low %b", P,
+                 variant, got, got_framed, got_miss, got_low);
       end
     end
 
@@ -997,6 +1054,7 @@ module tb_osd_demap_bench #(
     for (int t = 0; t < 3000; t++) begin
       @(negedge clk);
       ctx_cfg.hdr_thresh = 8'd100;
+      ctx_cfg.snr_thresh = 16'(14 * 256);
       ctl.clear = 1'b0;
       drive_beat(1'b1, 40);
       #1;
@@ -1012,9 +1070,12 @@ module tb_osd_demap_bench #(
              n_gain_hold, m_gain_min);
     $display("tb_osd_demap p=%0d: status records with repairs %0d, with the repair count saturated %0d",
              P, n_rep_some, n_rep_sat);
+    $display("tb_osd_demap p=%0d: cut superframes %0d, last beats of a cut superframe %0d", P,
+             n_tail, n_tail_last);
     if (n_sent_sf < 3 || n_status < 5 || n_cut < 2 || n_win < 3 || n_sat == 0 || n_off == 0 ||
         n_beats_qpsk == 0 || n_beats_16qam == 0 || n_race < 3 || n_gain_upd < 5 ||
-        n_gain_hold < 2 || m_gain_min > 16000 || n_rep_some == 0 || n_rep_sat == 0) begin
+        n_gain_hold < 2 || m_gain_min > 16000 || n_rep_some == 0 || n_rep_sat == 0 ||
+        n_tail_last < 2) begin
       errors++;
       $display("tb_osd_demap p=%0d: a case was never exercised", P);
     end
