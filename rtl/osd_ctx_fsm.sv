@@ -516,6 +516,11 @@ module osd_ctx_fsm
   assert property (@(posedge clk) disable iff (!rst_n)
     q.parity_flip |-> q.spread_done && (q.settle == '0) && !q.sing_wait);
 
+  // the search hold of an edge retry lasts only in SYNC before frame lock
+  a_hold_in_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q.search_hold |-> (q.state == LOCK_SYNC) && !q.framed && q.edge_used);
+
   a_known_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     q.state inside {LOCK_OFF, LOCK_CMA, LOCK_FOE, LOCK_SYNC, LOCK_TRACK, LOCK_BACKOFF});

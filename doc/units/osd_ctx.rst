@@ -19,8 +19,8 @@ is the value it holds between the rising edges that start and end cycle
 decoded from registers in the cycle it is valid, ``ctl[c].mode``, which is
 decoded from the state register and ``ctx_cfg[c]``, ``ctl[c].clear_pending``,
 which is decoded from registers, ``reset_req[c]`` and ``ctx_cfg[c].enable``,
-and ``lol[c]``, which is decoded from the state register and the inputs of
-the cycle. ``NSC``, ``SC`` and ``LEAD`` stand for ``CFG.nsc``,
+and ``lol[c]`` and ``ctl[c].lol``, which are decoded from the state register
+and the inputs of the cycle. ``NSC``, ``SC`` and ``LEAD`` stand for ``CFG.nsc``,
 ``CFG.slot_cycles`` and ``CFG.lead``.
 
 2 Ports
@@ -71,8 +71,9 @@ The ports are listed below. Context-indexed ports have one entry per context.
      - singularity check result
    * - ``ctl[c]``
      - out
-     - state, engine mode, the level ``clear_pending`` and the pulses
-       ``clear``, ``cma_entry``, ``parity_flip``, ``snr_win_start``
+     - state, engine mode, the levels ``clear_pending`` and
+       ``search_hold``, the pulses ``clear``, ``cma_entry``,
+       ``parity_flip``, ``snr_win_start``, and ``lol``, a copy of ``lol[c]``
    * - ``sched``
      - out
      - slot start, decided owner and rechecked owner
@@ -347,8 +348,21 @@ the DD count when it is DD (13 bits, saturating).
   ``cmd[c].apply_freq`` in the next cycle with ``freq = F - 2^29`` when ``F``
   (``foe_word[c]`` as a signed 32-bit word) is zero or positive, and
   ``F + 2^29`` otherwise (modulo 2^32). ``foe_word[c]`` takes the new word,
-  the edge flag is used and the miss count returns to 0.
+  the edge flag is used, the miss count returns to 0 and the search hold
+  starts.
 * Otherwise a miss count of 2 is a failed attempt.
+
+The engine writes the retry word at the context's next slot, tens of cycles
+after the miss, and the header search meanwhile still sees beats of the old
+word. ``ctl[c].search_hold`` is therefore high from the cycle in which the
+retry's ``cmd[c].apply_freq`` is high up to and including the cycle of the
+next ``rpt[c].freq_done``, and low in every other cycle. In a cycle in which
+``ctl[c].search_hold`` is high the state machine ignores ``sync[c]``,
+``hdr_shift[c]`` and ``hdr_sf_miss[c]``, so neither a frame lock, a
+``shift_row`` nor a miss comes from beats of the old word. The header search
+itself accepts no beats while the hold is high and starts again with an
+empty window when it falls (``osd_acq`` unit document, section 3.2). Any
+exit from SYNC ends the hold.
 
 When the frame-lock flag is set, the mode is DD, the DD count is at least
 ``dd_updates`` and no window is running, ``ctl[c].snr_win_start`` is high in
@@ -357,18 +371,22 @@ window running, ``snr_win_pass`` enters TRACK. Otherwise
 ``snr_win_start`` is high again in the next cycle and the window keeps
 running.
 
-``evt[c].buf_error`` in SYNC is an entry to CMA, because the flush of the
-elastic buffer drops input samples and a frame position found before it no
-longer holds. It is not a loss of lock, so neither ``lol_count`` nor
-``lol[c]`` counts it. When several events meet in one cycle in SYNC, the
-state entered is decided in the order below.
+``evt[c].buf_error`` in SYNC is a failed attempt (section 4.3), because the
+flush of the elastic buffer drops input samples and a frame position found
+before it no longer holds. The exponential backoff then spaces the attempts
+of a leaf whose buffer keeps overflowing. It is not a loss of lock, so
+neither ``lol_count`` nor ``lol[c]`` counts it. When several events meet in
+one cycle in SYNC, they act in the order below.
 
-1. The expiry of section 4.3 enters BACKOFF.
-2. A header miss that fails the attempt enters BACKOFF.
-3. ``evt[c].buf_error`` enters CMA. No other rule of this section acts in
-   that cycle, so a frame lock, an edge retry, a window start or a window
-   pass of the same cycle is lost.
+1. The expiry of section 4.3 fails the attempt.
+2. ``evt[c].buf_error`` fails the attempt. No other rule of this section
+   acts in that cycle, so a frame lock, an edge retry, a header miss, a
+   window start or a window pass of the same cycle is lost.
+3. A header miss that fails the attempt enters BACKOFF.
 4. A window that passes enters TRACK.
+
+A failed attempt increments ``failures`` once, whatever the number of
+causes in its cycle.
 
 4.7 TRACK
 ---------
@@ -382,6 +400,8 @@ reaches ``max(miss_limit, 1)``, or on ``evt[c].buf_error``, or when
 enters CMA. ``lol[c]`` is high in every cycle at whose end a loss of lock is
 counted, whether or not ``lol_count`` is saturated, and low in every other
 cycle. ``osd_regs`` raises the loss-of-lock interrupt from it.
+``ctl[c].lol`` equals ``lol[c]`` in every cycle, so ``osd_demap`` sees the
+loss of lock in the cycle before ``ctl[c].cma_entry``.
 
 ``osd_demap`` raises ``hdr_miss`` only for a superframe whose beats were all
 framed (``osd_demap`` unit document, section 5). The superframe that ends
@@ -456,6 +476,9 @@ are left out of formal builds. Every simulation runs them with
      - ``ctl[c].clear`` is high in the cycle after every cycle in which
        ``ctl[c].clear_pending`` is high and ``evt[c].llr_open`` is low, and
        only then
+   * - search hold
+     - ``ctl[c].search_hold`` is high only in SYNC, before frame lock and
+       after the edge retry
    * - parity restart
      - ``ctl[c].parity_flip`` is high only with the state CMA and
        ``cmd[c].init``, at most once between two entries to CMA, and only
