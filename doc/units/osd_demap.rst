@@ -52,7 +52,7 @@ The ports are listed below.
        ``llr_scale_16qam``, ``snr_thresh``, ``hdr_thresh``
    * - ``ctl``
      - in
-     - lock state, ``clear``, ``clear_pending``, ``cma_entry``,
+     - lock state, ``clear``, ``clear_pending``, ``cma_entry``, ``lol``,
        ``snr_win_start``
    * - ``cnt``
      - in
@@ -420,6 +420,10 @@ the SNR in dB Q8.8 is
 computed as a 16-bit two's-complement value, where ``(e_s, f_s)`` belong to
 ``Es`` and ``(e_e, f_e)`` to ``Ee``. The ``+14`` restores the ``D²`` unit of
 ``Es``. The result is low when it is below the signed ``snr_thresh``.
+``snr_low`` is raised only for a framed superframe (section 6.1) whose
+result is low, so the first superframe to end after frame lock, which
+began before it, never counts a low SNR. The status field ``snr`` carries
+the result of every superframe.
 
 6.3 Short window
 ----------------
@@ -442,10 +446,14 @@ window without a report.
 Framing is decided for each beat as it moves into stage 8, from the beat
 and the inputs of its stage 7 cycle. A beat with ``sof`` set, ``tag.track``
 and ``tag.framed`` set opens a superframe when none is open,
-``ctl.clear_pending`` is low and ``ctl.state`` is TRACK in that cycle. A
-``sof`` beat that reaches this stage after the context has left TRACK
-therefore opens nothing, even though its tags were set when it left
-``osd_tr``. Every beat of an open superframe is sent, and
+``ctl.clear_pending`` and ``ctl.lol`` are low and ``ctl.state`` is TRACK in
+that cycle. A ``sof`` beat that reaches this stage after the context has
+left TRACK therefore opens nothing, even though its tags were set when it
+left ``osd_tr``. ``ctl.lol`` is high in the cycle in which ``osd_ctx``
+counts a loss of lock, the cycle before ``ctl.cma_entry``, so a ``sof``
+beat that arrives together with the loss of lock (for example the beat
+after the TLAST whose superframe made the last header miss) is not opened
+either, and its superframe is not sent. Every beat of an open superframe is sent, and
 the beat with ``beat_idx = LAST`` is sent with TLAST and closes it. TUSER
 carries the payload bits, the beat's ``mod16``, ``sof`` and ``cut = 0``.
 
@@ -477,12 +485,22 @@ superframe. A clear in cycle ``c`` also drops every beat in the pipeline and
 the beat arriving in cycle ``c``, zeroes the accumulators and ``slip_count``,
 closes the short window and makes the next valid beat take the control set.
 
+A superframe cut by a closing beat ends once. The beats of its rest that
+still arrive (after a loss of lock, or after the watchdog when the input
+returns) are tail beats. They are not sent and end nothing, so their beat
+with ``beat_idx = LAST`` gives no ``sf_closed`` and no status record. The
+tail ends with the next ``sof`` beat that reaches stage 8, which is treated
+by the rules above. When the beat that reaches stage 8 in cycle ``c`` is
+itself a ``sof`` beat, the cut superframe has no tail.
+
 7.3 Superframe end and events
 -----------------------------
 
 A superframe ends in the cycle of its TLAST beat or closing beat, and a
 superframe that is not sent ends in stage 8 of its beat with
-``beat_idx = LAST``. In that cycle ``sf_closed`` is high with ``hdr_miss``
+``beat_idx = LAST`` unless that beat is a tail beat (section 7.2). At most
+one superframe ends in a cycle, because a closing beat takes the place of
+the beat at stage 8. In that cycle ``sf_closed`` is high with ``hdr_miss``
 and ``snr_low``, and ``snr`` takes the new value. The counts, energies and
 thresholds of a superframe ending in cycle ``e`` are those that the stage 6
 accumulators held in cycle ``e - 2``. For a normal end they include its last
@@ -543,8 +561,10 @@ The module asserts that TLAST is set only on a beat with ``beat_idx = LAST``
 or a closing beat, that a status beat follows only a superframe end, that
 every superframe end with the state not OFF is followed by a status beat,
 that no LLR beat is sent while no superframe is open, that no
-superframe opens in a cycle with ``ctl.clear_pending`` high or with
-``ctl.state`` other than TRACK, that no superframe is open in the cycle after
-``ctl.cma_entry``, that ``hdr_miss`` is raised only for a framed superframe,
-and that ``G`` changes only at the end of a hold cycle or of a superframe
-end cycle.
+superframe opens in a cycle with ``ctl.clear_pending`` or ``ctl.lol`` high
+or with ``ctl.state`` other than TRACK, that no superframe is open in the
+cycle after ``ctl.cma_entry``, that ``hdr_miss`` and ``snr_low`` are raised
+only for a framed superframe, that a superframe ends once (a ``sof`` beat
+reaches stage 8 between two ends, after reset or a clear the first end
+excepted), and that ``G`` changes only at the end of a hold cycle or of a
+superframe end cycle.
