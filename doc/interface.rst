@@ -367,17 +367,21 @@ superframe and reports in the status record. The formulas are given in the
 
 A superframe is sent on the LLR stream when its first beat (``sof``) reaches
 ``osd_demap`` with ``track`` and ``framed`` set in its tag while the context
-is in TRACK. It is then sent whole, and TLAST marks its last beat
-(``beat_idx = 8192/P - 1``). A superframe whose first beat has ``track``
-clear, or reaches ``osd_demap`` after the context has left TRACK, is not
-sent, so LLR output starts and stops on superframe boundaries.
+is in TRACK and no loss of lock is counted in that cycle. It is then sent
+whole, and TLAST marks its last beat (``beat_idx = 8192/P - 1``). A
+superframe whose first beat has ``track`` clear, or reaches ``osd_demap``
+after the context has left TRACK or in the cycle in which its loss of lock
+is counted, is not sent, so LLR output starts and stops on superframe
+boundaries.
 
 A superframe that is being sent ends early at every entry of its context to
 CMA, which includes every loss of lock, and when its input watchdog expires
 (section 11.4). ``osd_demap`` then sends one closing beat with TLAST and
 ``cut`` set, ``payload`` zero and all LLRs zero, in the cycle after the
 event. No beat that ``osd_demap`` processes after the context has left TRACK
-goes out as part of a normal superframe.
+goes out as part of a normal superframe. The beats of a cut superframe that
+still arrive after its closing beat are not sent and end nothing, so a cut
+superframe ends exactly once.
 
 8 Status stream
 ===============
@@ -386,7 +390,12 @@ Each context has one status stream, which carries one beat per superframe
 for every superframe that ``osd_demap`` ends while the context is not OFF.
 The beat follows the superframe's last LLR beat (or its closing beat) by one
 cycle, and is sent at the same point when the superframe is not sent on the
-LLR stream. ``sts_tlast`` is high on every status beat.
+LLR stream. A cut superframe has one status beat, that of its closing beat,
+and the next status beat is that of the next superframe, whose first beat
+ends the cut one's remaining beats. ``sts_tlast`` is high on every status
+beat. The low-SNR event that counts toward a loss of lock (section 11.4), like
+``hdr_miss``, is raised only for a superframe with ``framed`` set, while
+``snr`` is reported for every superframe.
 
 .. list-table:: Status record (``osd_pkg::osd_status_t``)
    :header-rows: 1
@@ -598,6 +607,12 @@ acquisition window expires.
 11.3 Frame lock
 ---------------
 
+The header search uses only beats derotated with the context's current NCO
+word. When the frequency estimate lies at the ``Rs/8`` edge and the first
+miss period finds no header, the context retries with the word moved by
+``Rs/4``, and the search is held until the engine has written that word, so
+frame lock is never found on beats of the earlier word.
+
 The header search reports the ``beat_idx`` of the beat that holds the header
 start and the start's position ``k`` in that beat. In one cycle ``osd_tr``
 drops ``2k`` samples from its elastic buffer and presets its counter, so the
@@ -614,13 +629,30 @@ or as many with the SNR below ``snr_thresh``, or an elastic-buffer error, or
 the input watchdog. It sends the context to CMA. A loss of lock ends the
 superframe being sent at once with a closing beat, so no beat processed
 after the context has left TRACK goes out as part of a normal superframe.
-Only a superframe whose beats all had frame lock counts a header miss, so
-the first superframe to end after frame lock, which began before it, never
-counts one.
+Only a superframe whose beats all had frame lock counts a header miss or a
+low SNR, so the first superframe to end after frame lock, which began before
+it, never counts one.
 
-An elastic-buffer error in SYNC also sends the context to CMA, because the
-flush drops input samples and the frame position found before it no longer
-holds. It is not counted as a loss of lock.
+An elastic-buffer error acts by lock state as listed below.
+
+.. list-table:: Elastic-buffer error by state
+   :header-rows: 1
+
+   * - State
+     - Effect
+   * - TRACK
+     - loss of lock, counted in ``lol_count``, entry to CMA
+   * - SYNC
+     - failed attempt, entry to BACKOFF with the exponential backoff,
+       counted in ``failures``, not a loss of lock
+   * - CMA, FOE
+     - no change of state, the acquisition goes on
+   * - OFF, BACKOFF
+     - no effect
+
+In SYNC the flush drops input samples, so a frame position found before it
+no longer holds, and counting the error as a failed attempt makes a leaf
+whose buffer keeps overflowing back off like any other failed attempt.
 
 A soft reset or a disable applied at a boundary clears the context when the
 superframe being sent on its LLR stream ends, or at once when none is being
@@ -637,7 +669,8 @@ enabled context restarts in CMA. After a disable it is OFF.
 
 The input watchdog counts cycles without an input beat while the context is
 not OFF. At ``watchdog_limit`` it expires and stays expired until a beat
-arrives.
+arrives. A limit lowered to or below the running count expires it at the
+end of the first cycle in which the new limit acts.
 
 12 Reset
 ========
@@ -738,3 +771,25 @@ unit document, section 7).
      - round-robin from the pointer
    * - slot table APPLY and a decision for a slot other than 0
      - the table waits for the decision for slot 0
+   * - loss of lock counted and a ``sof`` beat reaching the framing stage of
+       ``osd_demap``
+     - the superframe is not opened and not sent, its end gives a status
+       record as for any superframe that is not sent
+   * - loss of lock and a superframe being sent
+     - the superframe ends with a closing beat in the cycle after the entry
+       to CMA, and its remaining beats end nothing
+   * - elastic-buffer error and a header sync in SYNC
+     - the error wins, the attempt fails and the sync is lost
+   * - NCO epoch step and a header sync
+     - a sync driven in the cycle of the step or earlier stands, an
+       evaluation still in flight at the step is discarded
+   * - search hold and a header sync, shift or miss
+     - a result driven while the hold is high is ignored, and the search
+       starts again with an empty window when the hold falls
+   * - ``WATCHDOG`` write and the running count
+     - a value at or below the count expires the watchdog at the end of the
+       first cycle in which it acts, and a value above it lets the count run
+       on without ending an expiry already reached
+   * - ``FOE_LIMIT`` write and a running estimator service
+     - a value at or below the service's cycle number ends the service at
+       the next comparison with an ``ok = 0`` response

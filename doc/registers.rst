@@ -49,7 +49,10 @@ The global page starts at 0x000. Only the slot table and the caps are
 shadowed, and the other global controls act directly. ``ACQ_WINDOW``,
 ``WATCHDOG`` and ``FOE_LIMIT`` are compared with their running counts, so a
 value below a count already reached ends the acquisition window, expires
-the watchdog or ends the estimator service at the next comparison.
+the watchdog or ends the estimator service at the next comparison. A
+``WATCHDOG`` of 0 or 1 expires the watchdog at the end of every cycle
+without an input beat while the context is not OFF, so the expiry is seen
+from the cycle after any gap.
 ``BACKOFF`` is read when a backoff starts. Reset values are those of the
 default build.
 
