@@ -275,7 +275,7 @@ module osd_ctx_fsm
             end
 
             // Header search misses before frame lock
-            if (!q.framed && hdr_sf_miss) begin
+            if (!q.framed && hdr_sf_miss && !sync.valid) begin
               if (q.edge_flag && !q.edge_used) begin
                 d.apply_freq = 1'b1;
                 d.freq = q.foe_word[NCO_W-1] ? q.foe_word + QUARTER_RATE : q.foe_word - QUARTER_RATE;

@@ -342,7 +342,9 @@ report's ``updates`` are added to the RDE count when the mode is RDE and to
 the DD count when it is DD (13 bits, saturating).
 
 ``sync[c].valid`` sets the frame-lock flag. Before frame lock, every
-``hdr_sf_miss[c]`` pulse increments the miss count.
+``hdr_sf_miss[c]`` pulse increments the miss count, except in a cycle with
+``sync[c].valid`` high, in which the miss is ignored (the header search
+never drives both in one cycle).
 
 * With the edge flag set and not yet used, the first miss issues
   ``cmd[c].apply_freq`` in the next cycle with ``freq = F - 2^29`` when ``F``

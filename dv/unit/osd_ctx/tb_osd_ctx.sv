@@ -560,7 +560,7 @@ class osd_ctx_fsm_model;
           if (held) hold = !rpt.freq_done;
           else begin
             if (sync.valid) framed = 1;
-            if (!fr && hdr_sf_miss) begin
+            if (!fr && hdr_sf_miss && !sync.valid) begin
               if (edge_flag && !edge_used) begin
                 apply = 1;
                 freq = foe_word[31] ? foe_word + 32'h2000_0000 : foe_word - 32'h2000_0000;
