@@ -322,6 +322,12 @@ module osd_upd
           if (cmd[c].apply_freq) begin
             pend_word_q[c] <= cmd[c].freq;
           end
+          // A new attempt keeps only its init, so no command of the old one lands in CMA
+          if (ctl_all[c].cma_entry) begin
+            pend_q[c].orth      <= 1'b0;
+            pend_q[c].freq      <= 1'b0;
+            pend_q[c].shift_row <= 2'b00;
+          end
         end
       end
     end
@@ -621,6 +627,10 @@ module osd_upd
     assert property (@(posedge clk) disable iff (!rst_n) bank_req[c].swap |-> $past(
         bank_req[c].load
     ));
+
+    a_cma_entry_drops :
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_all[c].cma_entry |=> !pend_q[c].orth &&
+      !pend_q[c].freq && (pend_q[c].shift_row == 2'b00));
   end
 
   // The issue stage tags every update with the slot owner

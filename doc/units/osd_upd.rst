@@ -106,7 +106,7 @@ driven from a register.
    * - ``ctl[c]``
      - in
      - ``osd_ctx_ctl_t``
-     - ``mode``, ``clear``, ``cma_entry``
+     - ``mode``, ``clear``, ``cma_entry`` (word and pending commands)
    * - ``sched``
      - in
      - ``osd_sched_t``
@@ -552,6 +552,15 @@ Each context has a pending register with the bits ``init``, ``orth``,
 word). ``ctl[c].clear`` in cycle ``t`` zeroes the register and wins over a
 request in the same cycle.
 
+``ctl[c].cma_entry`` in cycle ``t`` zeroes the ``orth``, ``apply_freq`` and
+``shift_row`` bits at the end of ``t`` and wins over a request of those
+commands in the same cycle, so no command issued before an entry to CMA is
+executed in CMA or FOE. ``init`` is kept, and ``osd_ctx`` requests it in
+the same cycle. The stored word keeps its value but is not used until the
+next request. An apply-frequency that executed before ``t`` completes its
+rotation and its ``nco_wr`` (section 7.4), because ``E[c]`` has already
+stepped at its execution and the lane's epoch must follow it.
+
 7.2 Execution
 -------------
 
@@ -830,6 +839,9 @@ The module carries the assertions below.
      - ``load`` only with ``load_ok``
    * - ``a_swap_after_load``
      - ``swap`` only in the cycle after a ``load`` of the same context
+   * - ``a_cma_entry_drops``
+     - no ``orth``, ``apply_freq`` or ``shift_row`` of ``c`` is pending in
+       the cycle after ``ctl[c].cma_entry``
    * - ``a_buf_count``
      - a slot buffer never holds more than ``SC`` entries
    * - ``a_read_bank``

@@ -204,6 +204,7 @@ module tb_osd_upd;
     longint                    cycle;
     int                        updates_issued;
     int                        rows_delayed;
+    int                        n_cma_drops;
     int                        rows_advanced;
 
     // Registered outputs, visible in the next cycle
@@ -250,6 +251,7 @@ module tb_osd_upd;
       cycle = 0;
       updates_issued = 0;
       rows_delayed = 0;
+      n_cma_drops = 0;
       rows_advanced = 0;
     endfunction
 
@@ -704,6 +706,13 @@ module tb_osd_upd;
           p_freq[c] |= cmd_in[c].apply_freq;
           p_shift[c] |= cmd_in[c].shift_row;
           if (cmd_in[c].apply_freq) p_word[c] = cmd_in[c].freq;
+          // an entry to CMA keeps only the init command
+          if (ctl_in[c].cma_entry) begin
+            if (p_orth[c] || p_freq[c] || p_shift[c] != 0) n_cma_drops++;
+            p_orth[c]  = 0;
+            p_freq[c]  = 0;
+            p_shift[c] = 0;
+          end
         end
       end
 
@@ -1351,8 +1360,8 @@ module tb_osd_upd;
         "random: %0d cycles, %0d updates, %0d reports, %0d loads, %0d commands, %0d apply-frequency, %0d errors",
         total_cycles, model.updates_issued, slot_done_seen, loads_seen, cmd_done_seen,
         freq_done_seen, errors);
-    $display("random: %0d rows delayed, %0d rows advanced", model.rows_delayed,
-             model.rows_advanced);
+    $display("random: %0d rows delayed, %0d rows advanced, %0d commands dropped at an entry to CMA",
+             model.rows_delayed, model.rows_advanced, model.n_cma_drops);
     $display("random: spread flags 00 %0d, 01 %0d, 10 %0d, 11 %0d", spread_seen[0],
              spread_seen[1], spread_seen[2], spread_seen[3]);
     if (spread_seen[0] < 20 || spread_seen[1] + spread_seen[2] + spread_seen[3] < 20) begin
@@ -1360,7 +1369,7 @@ module tb_osd_upd;
       errors++;
     end
     if (model.updates_issued < 1000 || slot_done_seen < 500 || freq_done_seen < 5
-        || model.rows_delayed < 5 || model.rows_advanced < 5) begin
+        || model.rows_delayed < 5 || model.rows_advanced < 5 || model.n_cma_drops < 5) begin
       $display("random run made too little traffic");
       errors++;
     end
