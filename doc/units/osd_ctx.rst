@@ -405,11 +405,11 @@ cycle. ``osd_regs`` raises the loss-of-lock interrupt from it.
 ``ctl[c].lol`` equals ``lol[c]`` in every cycle, so ``osd_demap`` sees the
 loss of lock in the cycle before ``ctl[c].cma_entry``.
 
-``osd_demap`` raises ``hdr_miss`` only for a superframe whose beats were all
-framed (``osd_demap`` unit document, section 5). The superframe that ends
-first after frame lock began before it, so it adds no miss at any
-``miss_limit``, and a superframe that is not framed sets the header run
-count to 0.
+``osd_demap`` raises ``hdr_miss`` and ``snr_low`` only for a superframe
+whose beats were all framed (``osd_demap`` unit document, sections 5 and
+6.2). The superframe that ends first after frame lock began before it, so
+it adds no miss and no low SNR at any ``miss_limit``, and a superframe that
+is not framed sets both run counts to 0.
 
 4.8 Counters
 ------------
