@@ -183,11 +183,10 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
       break;
 
     case LOCK_SYNC: {
-      // a flush loses the frame position, so SYNC starts again from CMA
-      bool go_fail = in.hdr_sf_miss[c] && !f.framed && !f.edge && f.miss + 1 >= 2;
-      if (evt.buf_error && !go_fail) {
-        enter_cma(n);
-        break;
+      // a flush loses the frame position, so the attempt fails
+      if (evt.buf_error) {
+        enter_backoff(n, in.glb);
+        return;
       }
       if (in.slot_done[c]) {
         if (mode == MODE_RDE) n.rde = std::min(f.rde + in.updates[c], COUNT13_MAX);
