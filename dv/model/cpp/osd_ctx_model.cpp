@@ -62,6 +62,7 @@ bool Ctx::clear_pending(const Fsm& f, const CtxCfg& cfg, bool reset_req) const {
 
 void Ctx::enter_cma(Fsm& f) {
   f.state = LOCK_CMA;
+  f.hold = false;
   f.w = 0;
   f.u = 0;
   f.spread_checked = false;
@@ -73,6 +74,7 @@ void Ctx::enter_cma(Fsm& f) {
 
 void Ctx::enter_backoff(Fsm& f, const GlbCfg& glb) {
   f.state = LOCK_BACKOFF;
+  f.hold = false;
   f.cnt.failures = inc_sat(f.cnt.failures);
   f.k = std::min(f.k + 1, glb.backoff_limit);
   f.b = uint64_t(glb.backoff_base) << f.k;
@@ -192,9 +194,14 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
         if (mode == MODE_RDE) n.rde = std::min(f.rde + in.updates[c], COUNT13_MAX);
         if (mode == MODE_DD) n.dd = std::min(f.dd + in.updates[c], COUNT13_MAX);
       }
-      if (in.sync_valid[c]) n.framed = true;
-      if (!f.framed) n.cmd.shift_row = in.hdr_shift[c] & 3;
-      if (in.hdr_sf_miss[c] && !f.framed) {
+      // search results wait for the retry word
+      if (f.hold) {
+        if (in.freq_done[c]) n.hold = false;
+      } else {
+        if (in.sync_valid[c]) n.framed = true;
+        if (!f.framed) n.cmd.shift_row = in.hdr_shift[c] & 3;
+      }
+      if (in.hdr_sf_miss[c] && !f.framed && !f.hold) {
         if (f.edge) {
           int32_t word = static_cast<int32_t>(f.foe_word);
           uint32_t next = word >= 0 ? f.foe_word - (1u << 29) : f.foe_word + (1u << 29);
@@ -203,6 +210,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
           n.foe_word = next;
           n.edge = false;
           n.miss = 0;
+          n.hold = true;
         } else {
           n.miss = f.miss + 1;
           if (n.miss >= 2) {
@@ -217,6 +225,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
       } else if (f.window && evt.snr_win_done) {
         if (evt.snr_win_pass) {
           n.state = LOCK_TRACK;
+          n.hold = false;
           n.cnt.lock_count = inc_sat(f.cnt.lock_count);
           n.k = 0;
           n.hdr_run = 0;
@@ -278,6 +287,7 @@ CtxOut Ctx::begin(const GlbCfg& glb, const std::array<CtxCfg, MAX_NSC>& cfg,
     out.ctl[c].cma_entry = f.cma_entry;
     out.ctl[c].parity_flip = f.parity_flip;
     out.ctl[c].snr_win_start = f.snr_win_start;
+    out.ctl[c].search_hold = f.hold;
     out.cmd[c] = f.cmd;
     out.foe_req[c] = f.state == LOCK_FOE && !f.foe_done;
     out.sing_check[c] = f.sing_check;

@@ -94,6 +94,7 @@ struct CtlOut {
   bool cma_entry = false;
   bool parity_flip = false;
   bool snr_win_start = false;
+  bool search_hold = false;
 };
 
 struct CmdOut {
@@ -171,6 +172,7 @@ class Ctx {
     bool check_out = false;
     bool foe_done = false;  // response taken in FOE
     bool edge = false;
+    bool hold = false;  // edge retry written, header search held
     uint32_t rde = 0;
     uint32_t dd = 0;
     uint32_t miss = 0;
