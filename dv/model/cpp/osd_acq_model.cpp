@@ -221,16 +221,16 @@ bool Acq::evaluate(int c, int beat_idx, int thresh, Eval& ev) {
 void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
   Hdr& h = hdr_[c];
   const uint64_t t = cycle_;
-  const int beats_per_sf = SF_SYMBOLS / p_;
+  const int miss_period = SF_SYMBOLS / p_ + 64 / p_ + 1;
   const size_t wl = 65 + p_;
   bool kill = in.ctl.clear || in.ctl.cma_entry;
-  bool restart = in.ctl.state == LOCK_SYNC && (h.prev_state != LOCK_SYNC || h.prev_kill);
+  bool hold = in.ctl.search_hold;
+  bool restart = in.ctl.state == LOCK_SYNC && (h.prev_state != LOCK_SYNC || h.prev_kill || (h.prev_hold && !hold));
   h.prev_state = in.ctl.state;
   h.prev_kill = kill;
+  h.prev_hold = hold;
 
   // registered outputs
-  out.hdr_sf_miss[c] = h.miss_pulse;
-  h.miss_pulse = false;
   bool reported = false;
   while (!h.evals.empty() && h.evals.front().out_cycle <= t) {
     Eval e = h.evals.front();
@@ -246,6 +246,14 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
       shifts++;
     }
   }
+  while (!h.marks.empty() && h.marks.front() <= t) {
+    uint64_t due = h.marks.front();
+    h.marks.pop_front();
+    if (due == t && !reported) {
+      out.hdr_sf_miss[c] = true;
+      misses++;
+    }
+  }
 
   // an epoch step before the sync starts the search again
   bool epoch_step = in.ctl.state == LOCK_SYNC && !h.synced && in.nco_epoch != h.prev_epoch;
@@ -259,7 +267,8 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     h.evals.clear();
     h.later.clear();
   }
-  bool searching = in.ctl.state == LOCK_SYNC && !kill && !h.synced;
+  bool searching = in.ctl.state == LOCK_SYNC && !kill && !h.synced && !hold;
+  if (!searching || restart || epoch_step) h.marks.clear();
   if (!searching) {
     h.evals.clear();
     h.later.clear();
@@ -280,7 +289,10 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     std::swap(h.win[1], l.win[1]);
   }
 
-  if (reported) h.miss_count = 0;
+  if (reported) {
+    h.miss_count = 0;
+    h.marks.clear();
+  }
   bool current = in.cpr_nco_epoch == in.nco_epoch;
   if (searching && in.cpr_valid && current) {
     for (int j = 0; j < p_; j++) {
@@ -290,10 +302,10 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     while (h.win[0].size() > wl) h.win[0].pop_front();
     while (h.win[1].size() > wl) h.win[1].pop_front();
     h.beats++;
-    if (!reported && ++h.miss_count == beats_per_sf) {
+    // the pulse waits for the evaluation of the period's last beat
+    if (!reported && ++h.miss_count == miss_period) {
       h.miss_count = 0;
-      h.miss_pulse = true;
-      misses++;
+      h.marks.push_back(t + HDR_LAT);
     }
     if (h.beats >= 64 / p_ + 2) {
       Later l;

@@ -23,6 +23,7 @@ struct AcqCtxIn {
   int cpr_beat_idx = 0;
   int cpr_nco_epoch = 0;
   int nco_epoch = 0;          // epoch register of the lane's osd_tr
+  bool search_hold = false;   // ctl.search_hold, edge retry being written
   std::array<uint8_t, MAX_P> quad_x{};
   std::array<uint8_t, MAX_P> quad_y{};
   std::array<Cplx, 4> dc{};
@@ -92,11 +93,12 @@ class Acq {
     std::deque<int> win[2];  // angle index per output, oldest first
     int beats = 0;           // beats accepted since the restart
     int miss_count = 0;
-    bool miss_pulse = false;
+    std::deque<uint64_t> marks;  // miss pulses due, dropped by a report or restart
     std::deque<Eval> evals;
     std::deque<Later> later;
     int prev_state = LOCK_OFF;
     bool prev_kill = true;
+    bool prev_hold = false;
     int prev_epoch = 0;
   };
   struct Check {
