@@ -211,6 +211,7 @@ DemapOut Demap::step(const DemapIn& in) {
   // stage 8: framing, or a closing beat ordered in the previous cycle
   bool ended = false;
   bool ended_cut = false;
+  bool closing = close_next_;
   if (close_next_) {
     out.llr_valid = true;
     out.llr = LlrBeat();
@@ -225,6 +226,7 @@ DemapOut Demap::step(const DemapIn& in) {
     Entry e = pipe_.front();
     pipe_.pop_front();
     const Tag& t = e.beat.tag;
+    if (t.sof) tail_ = false;
     if (t.sof && open_) {
       out.llr_valid = true;
       out.llr = LlrBeat();
@@ -234,7 +236,8 @@ DemapOut Demap::step(const DemapIn& in) {
       open_ = false;
       ended = true;
       ended_cut = true;
-    } else if (t.sof && t.track && t.framed && !open_ && !pending_prev_ && state_prev_ == STATE_TRACK) {
+    } else if (t.sof && t.track && t.framed && !open_ && !closing && !pending_prev_ && !lol_prev_ &&
+               state_prev_ == STATE_TRACK) {
       open_ = true;
       open_mod16_ = e.cfg.mod16;
       out.llr_valid = true;
@@ -243,7 +246,7 @@ DemapOut Demap::step(const DemapIn& in) {
       out.llr_valid = true;
       out.llr = llrs(e);
     }
-    if (t.beat_idx == last_) {
+    if (t.beat_idx == last_ && !tail_) {
       open_ = false;
       ended = true;
     }
@@ -264,7 +267,7 @@ DemapOut Demap::step(const DemapIn& in) {
     snr_ = snr_db(snap.ee, snap.es);
     out.sf_closed = true;
     out.hdr_miss = snap.framed && snap.hdr < snap.hdr_thresh;
-    out.snr_low = snr_ < snap.snr_thresh;
+    out.snr_low = snap.framed && snr_ < snap.snr_thresh;
     if (in.state != 0) {
       sts_pending_ = true;
       sts_next_ = status(ended_cut, hist_[(c + 5) % 8], in);
@@ -280,8 +283,12 @@ DemapOut Demap::step(const DemapIn& in) {
   wd_prev_ = in.wd_expired;
   pending_prev_ = in.clear_pending;
   state_prev_ = static_cast<int>(in.state);
+  lol_prev_ = in.lol;
   if (in.clear) {
-    if (open_) close_next_ = true;
+    if (open_) {
+      close_next_ = true;
+      tail_ = true;
+    }
     open_ = false;
     pipe_.clear();
     acc_ = Acc();
@@ -293,6 +300,7 @@ DemapOut Demap::step(const DemapIn& in) {
     if ((wd_rise || in.cma_entry) && open_) {
       close_next_ = true;
       open_ = false;
+      tail_ = true;
     }
     if (in.valid) {
       if (!have_cfg_ || in.beat.tag.sof || in.beat.tag.cfg_epoch != epoch_) {

@@ -31,6 +31,7 @@ struct DemapIn {
   bool clear = false;
   bool clear_pending = false;
   bool cma_entry = false;
+  bool lol = false;  // loss of lock counted in this cycle
   bool snr_win_start = false;
   uint32_t lock_count = 0;
   uint32_t lol_count = 0;
@@ -69,6 +70,8 @@ class Demap {
   static uint32_t boundary_of(uint32_t gain) { return ((gain + 32) >> 6) & 0x7ff; }
   static uint32_t gain_update(uint32_t gain, uint32_t a, uint32_t b, bool mod16);
   uint32_t gain() const { return gain_; }
+  // ctl.lol of the last step, for a caller that knows it only after the step
+  void set_lol(bool lol) { lol_prev_ = lol; }
 
  private:
   struct Acc {
@@ -108,8 +111,10 @@ class Demap {
   bool open_ = false;
   bool open_mod16_ = false;
   bool close_next_ = false;
+  bool tail_ = false;          // beats of a cut superframe, up to the next sof
   bool pending_prev_ = false;  // clear_pending of the stage 7 cycle
   int state_prev_ = 0;         // ctl.state of the stage 7 cycle
+  bool lol_prev_ = false;      // ctl.lol of the stage 7 cycle
   bool wd_prev_ = false;
   uint32_t sf_count_ = 0;
   int32_t snr_ = 0;

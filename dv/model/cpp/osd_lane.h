@@ -36,6 +36,8 @@ class Lane {
   void begin();
   // osd_demap in one step, every input of it being known after begin
   void demap(const LaneCtl& in);
+  // ctl.lol of the cycle, known once osd_ctx has taken the lane events
+  void demap_lol(bool lol) { demap_.set_lol(lol); }
   // inputs of osd_tr, osd_mimo and osd_cpr
   void advance(const InBeat& beat, const LaneCtl& in);
 

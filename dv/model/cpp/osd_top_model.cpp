@@ -136,6 +136,7 @@ void Top::step(const TopIn& in) {
     ci.sing_flag[c] = ao.sing_flag[c];
   }
   ctx_.advance(ci);
+  for (int c = 0; c < nsc_; c++) lanes_[c].demap_lol(ctx_.lol()[c]);
 
   // osd_regs
   RegsIn ri;
