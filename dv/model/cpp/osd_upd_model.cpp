@@ -479,6 +479,12 @@ UpdOut Upd::step(const UpdIn& in) {
       pc.apply_freq = true;
       pc.freq = cmd.freq;
     }
+    // commands of the previous attempt are not carried into CMA
+    if (in.ctx[c].ctl.cma_entry) {
+      pc.apply_freq = false;
+      pc.orth = false;
+      pc.shift_row = 0;
+    }
     if (in.ctx[c].ctl.cma_entry && !(cmd_exec[c] && ctx_[c].freq_exec.size() && ctx_[c].freq_exec.back() == t))
       ctx_[c].word = 0;
   }
