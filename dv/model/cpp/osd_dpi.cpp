@@ -52,6 +52,7 @@ struct DemapLane {
   std::deque<osd_model::StatusRecord> sts;
   int p = 0;
   int prev_state = 0;
+  bool lol = false;  // ctl.lol passed for the next step
 };
 
 DemapLane demap_lanes[4];
@@ -79,6 +80,7 @@ void osd_dm_attach(int lane, int p) {
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
   demap_lanes[lane].prev_state = 0;
+  demap_lanes[lane].lol = false;
 }
 
 int osd_dm_attached(int lane) { return demap_lanes[lane].model ? 1 : 0; }
@@ -88,7 +90,11 @@ void osd_dm_reset(int lane) {
   demap_lanes[lane].llr.clear();
   demap_lanes[lane].sts.clear();
   demap_lanes[lane].prev_state = 0;
+  demap_lanes[lane].lol = false;
 }
+
+// ctl.lol of the coming step, kept out of osd_dm_step's argument list
+void osd_dm_lol(int lane, int lol) { demap_lanes[lane].lol = lol != 0; }
 
 void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int framed, int track, int slip,
                  int slip_repaired,
@@ -122,6 +128,8 @@ void osd_dm_step(int lane, int valid, int beat_idx, int sof, int cfg_epoch, int 
   in.clear = clear != 0;
   in.clear_pending = clear_pending != 0;
   in.snr_win_start = snr_win_start != 0;
+  in.lol = dl.lol;
+  dl.lol = false;
 
   // The probe does not pass ctl.cma_entry. It is high exactly in the first
   // cycle that shows CMA, because no entry to CMA starts from CMA.
@@ -621,7 +629,9 @@ enum CtxOutField : int {
   CO_NOW_VALID,
   CO_NOW_CTX,
   CO_CTX = 8,
-  CO_STRIDE = 20
+  CO_STRIDE = 20,
+  CO_SEARCH_HOLD = 104,  // [context]
+  CO_CTL_LOL = 108       // [context]
 };
 
 enum CtxOutCtxField : int {
@@ -721,6 +731,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("ctl" + p + ".cma_entry", out.ctl[c].cma_entry, v[CO_CMA_ENTRY]);
     d.check("ctl" + p + ".parity_flip", out.ctl[c].parity_flip, v[CO_PARITY_FLIP]);
     d.check("ctl" + p + ".snr_win_start", out.ctl[c].snr_win_start, v[CO_WIN_START]);
+    d.check("ctl" + p + ".search_hold", out.ctl[c].search_hold, ov[CO_SEARCH_HOLD + c]);
     d.check("cmd" + p + ".init", out.cmd[c].init, v[CO_INIT]);
     d.check("cmd" + p + ".orth", out.cmd[c].orth, v[CO_ORTH]);
     d.check("cmd" + p + ".apply_freq", out.cmd[c].apply_freq, v[CO_APPLY_FREQ]);
@@ -734,6 +745,7 @@ int osd_ctx_step(const int* iv, const int* ov) {
     d.check("cnt" + p + ".failures", out.cnt[c].failures, v[CO_FAILURES]);
     d.check_u32("foe_word" + p, out.foe_word[c], v[CO_FOE_WORD]);
     d.check("lol" + p, out.lol[c], v[CO_LOL]);
+    d.check("ctl" + p + ".lol", out.lol[c], ov[CO_CTL_LOL + c]);
   }
   if (d.count) {
     d.text << " (states";
@@ -946,7 +958,8 @@ enum AcqInCtxField : int {
   AI_DC,     // [filter] re, im: 8 values
   AI_EQ_X = AI_DC + 8,  // [lane] re, im: 2P values
   AI_SYNC_THRESH = 40,
-  AI_NCO_EPOCH = 41
+  AI_NCO_EPOCH = 41,
+  AI_SEARCH_HOLD = 42
 };
 
 enum AcqOutField : int {
@@ -1014,6 +1027,7 @@ int osd_acq_step(const int* iv, const int* ov) {
     ci.cpr_beat_idx = tag_of(v[AI_CPR_TAG]).beat_idx;
     ci.cpr_nco_epoch = tag_of(v[AI_CPR_TAG]).nco_epoch;
     ci.nco_epoch = v[AI_NCO_EPOCH] & 7;
+    ci.ctl.search_hold = v[AI_SEARCH_HOLD] != 0;
     for (int j = 0; j < acq_p; j++) {
       ci.quad_x[j] = static_cast<uint8_t>((v[AI_QUAD_X] >> (2 * j)) & 3);
       ci.quad_y[j] = static_cast<uint8_t>((v[AI_QUAD_Y] >> (2 * j)) & 3);
