@@ -201,7 +201,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
         if (in.sync_valid[c]) n.framed = true;
         if (!f.framed) n.cmd.shift_row = in.hdr_shift[c] & 3;
       }
-      if (in.hdr_sf_miss[c] && !f.framed && !f.hold) {
+      if (in.hdr_sf_miss[c] && !f.framed && !f.hold && !in.sync_valid[c]) {
         if (f.edge) {
           int32_t word = static_cast<int32_t>(f.foe_word);
           uint32_t next = word >= 0 ? f.foe_word - (1u << 29) : f.foe_word + (1u << 29);
