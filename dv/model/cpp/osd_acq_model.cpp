@@ -385,7 +385,8 @@ AcqOut Acq::step(const AcqIn& in) {
           ready_ = t + 256 / p_ + 52;
         }
       }
-      if (taken_ == need && t + 1 == ready_ && number <= limit) {
+      // a ready result wins over a limit lowered under the service
+      if (taken_ == need && t + 1 == ready_) {
         busy_ = false;
         have_rsp_ = true;
       } else if (number >= limit) {
