@@ -117,6 +117,137 @@ RestartResult run_restart(const std::vector<uint32_t>& spread) {
 
 bool same(const std::vector<int>& a, const std::vector<int>& b) { return a == b; }
 
+// Context 0 taken to SYNC with an estimate at the Rs/8 edge, then an edge
+// retry at the miss of cycle 50 whose word lands with the freq_done of
+// cycle 60. A sync and two misses in the hold are ignored, the sync of
+// cycle 70 sets frame lock, and a buffer error in cycle 80 fails the
+// attempt.
+struct HoldResult {
+  std::vector<int> hold;   // cycles with search_hold
+  int retry = -1;          // cycle of the retry's apply_freq
+  uint32_t word = 0;
+  int win_start = -1;      // first snr_win_start
+  int state_79 = -1;
+  int state_81 = -1;
+  CntOut cnt;
+};
+
+HoldResult run_hold() {
+  Ctx ctx(2, 16, 4);
+  GlbCfg glb;
+  glb.acq_window = 1000;
+  glb.backoff_base = 1;
+  glb.backoff_limit = 4;
+  std::array<CtxCfg, MAX_NSC> cfg{};
+  cfg[0].enable = true;
+  cfg[0].cma_thresh = 1000;
+  cfg[0].cma_updates = 2;
+  std::array<bool, MAX_NSC> reset_req{};
+  HoldResult r;
+  for (int t = 0; t < 90; t++) {
+    CtxOut out = ctx.begin(glb, cfg, reset_req);
+    if (out.ctl[0].search_hold) r.hold.push_back(t);
+    if (out.cmd[0].apply_freq && t > 40) {
+      r.retry = t;
+      r.word = out.cmd[0].freq;
+    }
+    if (out.ctl[0].snr_win_start && r.win_start < 0) r.win_start = t;
+    if (t == 79) r.state_79 = out.ctl[0].state;
+    if (t == 81) {
+      r.state_81 = out.ctl[0].state;
+      r.cnt = out.cnt[0];
+    }
+    CtxIn in;
+    in.glb = glb;
+    in.cfg = cfg;
+    in.slot_done[0] = t == 10;
+    in.updates[0] = 3;
+    in.sing_done[0] = t == 20;
+    if (t == 30) {
+      in.foe_rsp.valid = true;
+      in.foe_rsp.ok = true;
+      in.foe_rsp.at_edge = true;
+      in.foe_rsp.freq = 0x1000;
+    }
+    in.freq_done[0] = t == 40 || t == 60;
+    in.hdr_sf_miss[0] = t == 50 || t == 56 || t == 58;
+    in.sync_valid[0] = t == 55 || t == 70;
+    in.evt[0].buf_error = t == 80;
+    ctx.advance(in);
+  }
+  return r;
+}
+
+// Engine slots all owned by context 0 at N = 7 with the odd parity, so the
+// initialise spike sits on tap 3. A row shift requested in cycle 20 waits
+// for the slot of cycle 32, and an entry to CMA in cycle 21 drops it when
+// drop is set. Returns the spike taps of filters xx and yy.
+std::pair<int, int> run_cma_drop(bool drop) {
+  Upd upd(2, 4, 7, 16, 4);
+  UpdOut out;
+  for (int t = 0; t < 160; t++) {
+    UpdIn in;
+    in.sched.slot_start = t % 16 == 0;
+    in.sched.now_valid = in.sched.slot_start;
+    in.ctx[0].ted_parity = true;
+    in.ctx[0].cmd.init = t == 1 || (drop && t == 21);
+    in.ctx[0].ctl.cma_entry = drop && t == 21;
+    in.ctx[0].cmd.shift_row = t == 20 ? 1 : 0;
+    out = upd.step(in);
+  }
+  return {single_tap(out.ctx[0].taps[0], 7), single_tap(out.ctx[0].taps[3], 7)};
+}
+
+// Two superframes at P = 4, one beat per cycle. With cut set, an entry to
+// CMA in cycle 1000 cuts the first one; otherwise ctl.lol in cycle 2055,
+// the stage 7 cycle of the second sof beat, and the entry to CMA in 2056
+// leave the second one unopened. Counts the LLR beats, the closing beats,
+// the superframe ends and the status records, and keeps the snr_low flags.
+struct CutResult {
+  int beats = 0;
+  int closing = 0;
+  int ends = 0;
+  int records = 0;
+  std::vector<bool> snr_low;
+};
+
+CutResult run_cut(bool cut, bool framed_second) {
+  const int p = 4;
+  const int beats = SF_SYMBOLS / p;
+  Demap dm(p);
+  CutResult r;
+  for (int t = 0; t < 2 * beats + 12; t++) {
+    DemapIn in;
+    int cma_at = cut ? 1000 : 2056;
+    in.state = t < cma_at ? 4 : 1;
+    in.cma_entry = t == cma_at;
+    in.lol = !cut && t == 2055;
+    in.cfg.snr_thresh = 0x7f00;
+    if (t < 2 * beats) {
+      int b = t % beats;
+      in.valid = true;
+      in.beat.tag.beat_idx = b;
+      in.beat.tag.sof = b == 0;
+      in.beat.tag.framed = t < beats || framed_second;
+      in.beat.tag.track = true;
+      for (int j = 0; j < p; j++) {
+        int n = b * p + j;
+        in.beat.x[j] = n < 64 ? corner(HDR_X[n]) : Cplx(384, 384);
+        in.beat.y[j] = n < 64 ? corner(HDR_Y[n]) : Cplx(384, -384);
+      }
+    }
+    DemapOut out = dm.step(in);
+    if (out.llr_valid && out.llr.cut) r.closing++;
+    else if (out.llr_valid) r.beats++;
+    if (out.sf_closed) {
+      r.ends++;
+      r.snr_low.push_back(out.snr_low);
+    }
+    if (out.sts_valid) r.records++;
+  }
+  return r;
+}
+
 }  // namespace
 
 int main() {
@@ -375,6 +506,71 @@ int main() {
     RestartResult b = run_restart({1, 0, 1, 1});
     EXPECT_EQ(b.flips.size(), 0u);
     expect(same(b.checks, {2}), "singularity check at u = 9", b.checks.empty() ? -1 : b.checks[0], 2);
+  }
+
+  // -------------------------------------------------------------------------
+  // Edge retry and buffer error in SYNC, section 4.6 of the osd_ctx document
+  // -------------------------------------------------------------------------
+  {
+    HoldResult h = run_hold();
+    EXPECT_EQ(h.retry, 51);
+    EXPECT_EQ(h.word, 0xe0001000u);  // 0x1000 - 2^29
+    EXPECT_EQ(h.hold.size(), 10u);   // 51 to 60, through the freq_done
+    if (!h.hold.empty()) {
+      EXPECT_EQ(h.hold.front(), 51);
+      EXPECT_EQ(h.hold.back(), 60);
+    }
+    EXPECT_EQ(h.win_start, 72);  // frame lock from the sync of cycle 70
+    EXPECT_EQ(h.state_79, LOCK_SYNC);
+    EXPECT_EQ(h.state_81, LOCK_BACKOFF);
+    EXPECT_EQ(h.cnt.attempts, 1u);
+    EXPECT_EQ(h.cnt.failures, 1u);
+    EXPECT_EQ(h.cnt.lol_count, 0u);
+  }
+
+  // -------------------------------------------------------------------------
+  // Pending commands dropped at an entry to CMA, section 7.1 of the osd_upd
+  // document
+  // -------------------------------------------------------------------------
+  {
+    std::pair<int, int> kept = run_cma_drop(false);
+    EXPECT_EQ(kept.first, 5);  // row X delayed by two taps
+    EXPECT_EQ(kept.second, 3);
+    std::pair<int, int> dropped = run_cma_drop(true);
+    EXPECT_EQ(dropped.first, 3);
+    EXPECT_EQ(dropped.second, 3);
+  }
+
+  // -------------------------------------------------------------------------
+  // Cut superframe, loss of lock beside a sof beat and snr_low, sections
+  // 6.2, 7.1 and 7.2 of the osd_demap document
+  // -------------------------------------------------------------------------
+  {
+    // cut in cycle 1000: beats 0 to 992 sent, one closing beat, the tail's
+    // LAST beat ends nothing, the second superframe ends unsent
+    CutResult c = run_cut(true, true);
+    EXPECT_EQ(c.beats, 993);
+    EXPECT_EQ(c.closing, 1);
+    EXPECT_EQ(c.ends, 2);
+    EXPECT_EQ(c.records, 2);
+    // loss of lock beside the second sof beat: the first is sent whole, the
+    // second is neither opened nor cut
+    CutResult l = run_cut(false, true);
+    EXPECT_EQ(l.beats, SF_SYMBOLS / 4);
+    EXPECT_EQ(l.closing, 0);
+    EXPECT_EQ(l.ends, 2);
+    EXPECT_EQ(l.records, 2);
+    // the SNR threshold is above every result, so only framed superframes
+    // are low
+    if (l.snr_low.size() == 2) {
+      EXPECT_EQ(l.snr_low[0], true);
+      EXPECT_EQ(l.snr_low[1], true);
+    }
+    CutResult u = run_cut(false, false);
+    if (u.snr_low.size() == 2) {
+      EXPECT_EQ(u.snr_low[0], true);
+      EXPECT_EQ(u.snr_low[1], false);
+    }
   }
 
   if (failures != 0) {
