@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <vector>
 
+#include "osd_acq_model.h"
 #include "osd_ctx_model.h"
 #include "osd_demap_model.h"
 #include "osd_mimo_model.h"
@@ -116,6 +117,48 @@ RestartResult run_restart(const std::vector<uint32_t>& spread) {
 }
 
 bool same(const std::vector<int>& a, const std::vector<int>& b) { return a == b; }
+
+// Header search of one lane at P = 4 in SYNC from cycle 0, one beat per
+// cycle with beat_idx = t mod 2048 and pseudo-random quadrants. The search
+// hold is high in the given cycles, and with header set the beats of cycles
+// 2048 to 2063 carry both headers. Returns the cycles of the miss pulses
+// and of the syncs.
+struct SearchResult {
+  std::vector<int> misses;
+  std::vector<int> syncs;
+  int sync_beat = -1;
+};
+
+SearchResult run_search(const std::vector<int>& hold, bool header) {
+  Acq acq(1, 4);
+  SearchResult r;
+  uint32_t seed = 12345;
+  for (int t = 0; t < 6000; t++) {
+    AcqIn in;
+    AcqCtxIn& c = in.ctx[0];
+    c.ctl.state = LOCK_SYNC;
+    for (int h : hold) c.ctl.search_hold = c.ctl.search_hold || h == t;
+    c.cpr_valid = true;
+    c.cpr_beat_idx = t % 2048;
+    for (int j = 0; j < 4; j++) {
+      seed = seed * 1103515245u + 12345u;
+      c.quad_x[j] = static_cast<uint8_t>((seed >> 16) & 3);
+      c.quad_y[j] = static_cast<uint8_t>((seed >> 20) & 3);
+      int n = (t - 2048) * 4 + j;
+      if (header && n >= 0 && n < 64) {
+        c.quad_x[j] = HDR_X[n];
+        c.quad_y[j] = HDR_Y[n];
+      }
+    }
+    AcqOut out = acq.step(in);
+    if (out.hdr_sf_miss[0]) r.misses.push_back(t);
+    if (out.sync[0].valid) {
+      r.syncs.push_back(t);
+      r.sync_beat = out.sync[0].beat_idx;
+    }
+  }
+  return r;
+}
 
 // Context 0 taken to SYNC with an estimate at the Rs/8 edge, then an edge
 // retry at the miss of cycle 50 whose word lands with the freq_done of
@@ -506,6 +549,30 @@ int main() {
     RestartResult b = run_restart({1, 0, 1, 1});
     EXPECT_EQ(b.flips.size(), 0u);
     expect(same(b.checks, {2}), "singularity check at u = 9", b.checks.empty() ? -1 : b.checks[0], 2);
+  }
+
+  // -------------------------------------------------------------------------
+  // Miss period and search hold, sections 3.2 and 3.5 of the osd_acq
+  // document: MP = 2048 + 16 + 1 = 2065 beats at P = 4, the pulse 7 cycles
+  // after the period's last beat
+  // -------------------------------------------------------------------------
+  {
+    SearchResult plain = run_search({}, false);
+    expect(same(plain.misses, {2071, 4136}), "miss pulses", plain.misses.empty() ? -1 : plain.misses[0], 2071);
+    // a hold over cycles 2066 to 2075 drops the mark of beat 2064, and the
+    // search restarts in 2076
+    SearchResult held = run_search({2066, 2067, 2068, 2069, 2070, 2071, 2072, 2073, 2074, 2075}, false);
+    expect(same(held.misses, {4147}), "miss pulse after a hold", held.misses.empty() ? -1 : held.misses[0], 4147);
+    // a hold over cycles 3000 to 3009 restarts the count in 3010
+    SearchResult later = run_search({3000, 3001, 3002, 3003, 3004, 3005, 3006, 3007, 3008, 3009}, false);
+    expect(same(later.misses, {2071, 5081}), "miss pulses around a hold", later.misses.size() > 1 ? later.misses[1] : -1,
+           5081);
+    // a header starting in beat 2048 is evaluated with beat 2064, the
+    // period's last, and its sync takes the place of the pulse
+    SearchResult found = run_search({}, true);
+    EXPECT_EQ(found.misses.size(), 0u);
+    expect(same(found.syncs, {2071}), "sync at the period end", found.syncs.empty() ? -1 : found.syncs[0], 2071);
+    EXPECT_EQ(found.sync_beat, 0);
   }
 
   // -------------------------------------------------------------------------
