@@ -126,6 +126,7 @@ module osd_acq_probe
         iv[b+11] = int'(sing_check[c]);
         iv[b+40] = int'(ctx_cfg[c].sync_thresh);
         iv[b+41] = int'(nco_epoch[c]);
+        iv[b+42] = int'(ctl[c].search_hold);
         for (int f = 0; f < 4; f++) begin
           iv[b+12+2*f]   = int'(rpt[c].dc[f].re);
           iv[b+12+2*f+1] = int'(rpt[c].dc[f].im);

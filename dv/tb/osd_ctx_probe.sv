@@ -197,6 +197,8 @@ module osd_ctx_probe
         ov[b+17] = int'(lol[c]);
         ov[b+18] = int'(ctl[c].clear_pending);
         ov[b+19] = int'(ctl[c].parity_flip);
+        ov[104+c] = int'(ctl[c].search_hold);
+        ov[108+c] = int'(ctl[c].lol);
         states_seen[c] |= 1 << int'(ctl[c].state);
       end
       if (sched.now_valid) served[sched.now_ctx]++;

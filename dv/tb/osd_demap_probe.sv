@@ -45,6 +45,10 @@ module osd_demap_probe
     input int p
   );
   import "DPI-C" function void osd_dm_reset(input int lane);
+  import "DPI-C" function void osd_dm_lol(
+    input int lane,
+    input int lol
+  );
   import "DPI-C" function void osd_dm_step(
     input int lane,
     input int valid,
@@ -128,6 +132,7 @@ module osd_demap_probe
         xs[24*j+:24] = cpr_beat.x[j];
         ys[24*j+:24] = cpr_beat.y[j];
       end
+      osd_dm_lol(lane, int'(ctl.lol));
       osd_dm_step(lane, int'(cpr_beat.valid), int'(cpr_beat.tag.beat_idx), int'(cpr_beat.tag.sof),
                   int'(cpr_beat.tag.cfg_epoch), int'(cpr_beat.tag.framed), int'(cpr_beat.tag.track),
                   int'(cpr_beat.slip), int'(cpr_beat.slip_repaired), xs, ys, int'(ctx_cfg.mod16), int'(ctx_cfg.llr_scale_qpsk),
