@@ -700,7 +700,147 @@ the RTL's slips with the receiver's.
        turn, and the RTL made 59 corrections where the same lanes with
        alternating ties made 34.
      - serious
-     - Not taken. Alternating ties brought ``ber_16qam_full`` within the
-       target, but ``acq_dgd_psp22_c1`` then missed its header in the first
-       attempt and the lone target (known issues).
+     - Alternating ties were not taken, because with them
+       ``acq_dgd_psp22_c1`` missed its header in the first attempt and the
+       lone target. The unwrapper keeps its tie rule, and a tie adds nothing
+       to the frequency detector (row 62).
      - ``ber_16qam_full``, ``acq_dgd_psp22_c1``
+
+8 Review of the receiver defect mends
+=====================================
+
+Probes at the ports found the faults of rows 60 to 67 in the landed design,
+each with a channel or register sequence that broke the interface
+specification or the requirements. The mends were written into the unit
+documents and then reviewed from the documents alone by a reviewer who had
+no part in them. The reviewer worked same-cycle meetings of the new rules
+through cycle by cycle (a loss of lock beside a superframe opening, a
+watchdog expiry beside an entry to CMA, a buffer error beside a frame lock
+or a window pass, an NCO epoch step beside a header find, a tie at the
+first beat after an unwrapper reset, a WATCHDOG write beside an expiry) and
+recomputed the lane latency, which is unchanged. Rows 68 to 73 are that
+review's findings, and all were mended.
+
+.. list-table:: Findings of the receiver defect review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 60
+     - A loss of lock counted at a superframe end, or an elastic-buffer
+       error in mid-superframe, let the next superframe open on its
+       ``track`` tag and go out whole from the re-initialized receiver with
+       38 to 43 % of its bits wrong. A held ``sof`` beat after a watchdog
+       expiry did the same while the context was in CMA.
+     - serious
+     - A superframe opens only while the context is in TRACK, and every
+       entry to CMA ends an open superframe with a closing beat.
+     - ``unit-osd_demap``, ``lol_cut``, ``held_sof``, ``buf_error``
+   * - 61
+     - ``miss_limit`` 0 or 1 lost the lock at the first superframe end
+       after every entry to TRACK, because that superframe was opened by
+       the free-running ``sof`` before frame lock and its header count
+       covered no header.
+     - serious
+     - A superframe counts as framed only when every beat had frame lock,
+       and only a framed superframe raises a header miss.
+     - ``unit-osd_demap``, ``unit-osd_ctx``, ``miss_limit_low``
+   * - 62
+     - On a 16QAM channel with rotation after a DGD, ties of the
+       unwrapper (raw steps of exactly pi/4, taken as -pi/4) walked the
+       frequency integrator by 4 MHz, and the context stayed in TRACK with
+       57 to 66 slip corrections per superframe and a BER of 17 %.
+     - serious
+     - A tie adds nothing to the frequency detector input. The unwrapped
+       phase keeps the tie rule.
+     - ``unit-osd_cpr`` (tie phase). The top-level channel did not recur
+       on 192 channels (known issues).
+   * - 63
+     - At the Rs/8 edge the header search restarted at the entry to SYNC
+       on beats derotated with the word before the estimate, missed the
+       header, and the Rs/4 retry then framed on beats still derotated
+       with the right word: TRACK a quarter rate off.
+     - serious
+     - The search accepts and counts only beats of the lane's current NCO
+       epoch and restarts at an epoch step.
+     - ``unit-osd_acq``, ``corner_edge_rs8_dgd``
+   * - 64
+     - An elastic-buffer error in SYNC kept the frame position found
+       before the flush, and the context entered TRACK on it.
+     - moderate
+     - A buffer error in SYNC fails the attempt (row 71).
+     - ``unit-osd_ctx``, ``sync_flush``
+   * - 65
+     - A ``WATCHDOG`` lowered below the running count never expired, so a
+       tracking context with no input kept its superframe open and a
+       pending disable waited.
+     - moderate
+     - The count saturates at the limit and the expiry holds until a beat
+       arrives, also when the limit is raised.
+     - ``unit-osd_tr``, ``wd_lower``
+   * - 66
+     - ``a_apb_access_stable`` required PWDATA to be stable in read
+       transfers, and ``a_within_limit`` failed when ``FOE_LIMIT`` was
+       lowered under a running service, both on legal input.
+     - minor
+     - PWDATA and PSTRB are checked in write transfers only, and a service
+       whose age reaches the limit must end or be lost in that cycle.
+     - ``unit-osd_regs``, ``unit-osd_acq``
+   * - 67
+     - Acquisition missed the lone and four-at-once targets on the default
+       build at a DGD of up to T/2 and through the singular Jones matrix,
+       where a lone context gets a quarter of the engine updates per symbol
+       of P = 2.
+     - serious
+     - See the known issues for the figures of this revision.
+     - ``acq_*_full``
+   * - 68
+     - At the Rs/8 edge with the estimate right, a header straddling the
+       end of the miss period gave a miss, the Rs/4 retry was queued, and
+       the search then found the header on the right word before the retry
+       was written: frame lock and TRACK on a word Rs/4 off.
+     - serious
+     - ``osd_ctx`` holds the search (``search_hold``) from the retry to its
+       ``freq_done``, and the miss period is 8192/P + 64/P + 1 beats, the
+       least that evaluates every header position. A miss in the cycle of a
+       sync is ignored.
+     - ``unit-osd_ctx``, ``unit-osd_acq``, ``corner_edge_rs8``
+   * - 69
+     - The first superframe after frame lock took its SNR partly from
+       beats of CMA and FOE and could raise ``snr_low`` in TRACK.
+     - moderate
+     - Only a framed superframe raises ``snr_low``.
+     - ``unit-osd_demap``, ``miss_limit_low``
+   * - 70
+     - After a closing beat the tail of the cut superframe still ended it
+       at its last beat with a second status record.
+     - moderate
+     - A cut superframe ends once, and its tail ends nothing until the next
+       ``sof`` beat (assertion ``a_end_once``).
+     - ``unit-osd_demap``, ``lol_cut``, ``held_sof``
+   * - 71
+     - A buffer error in SYNC sent the context to CMA, which restarted the
+       acquisition window, so a leaf overflowing repeatedly in SYNC never
+       backed off.
+     - moderate
+     - A buffer error in SYNC is a failed attempt, with BACKOFF and the
+       exponential backoff.
+     - ``unit-osd_ctx``, ``sync_flush``
+   * - 72
+     - A pending Rs/4 retry, orthogonalization or row shift survived an
+       entry to CMA and could be written in CMA or FOE.
+     - minor
+     - ``cma_entry`` drops the context's pending ``apply_freq``, ``orth``
+       and ``shift_row`` commands in ``osd_upd``.
+     - ``unit-osd_upd``
+   * - 73
+     - A loss of lock counted at a superframe's last beat let the next
+       ``sof`` beat open one cycle before ``cma_entry`` closed it, a stub
+       of one beat and a closing beat.
+     - minor
+     - ``osd_demap`` opens no superframe in a cycle with ``ctl.lol`` high.
+     - ``unit-osd_demap``, ``lol_cut``
