@@ -82,7 +82,8 @@ int main(int argc, char** argv) {
             "       OFFSET=VALUE  writes a context register (page offset in hex) of every context\n"
             "       reset=N       holds reset for the first N stimulus lines (at least 1)\n"
             "       C@LINE        starts the writes of context C at stimulus line LINE\n"
-            "       lines=N       stops after N stimulus lines\n");
+            "       lines=N       stops after N stimulus lines\n"
+            "       slot=N lead=N sets the slot cycles (16) and the lead (4) of the build\n");
     return 2;
   }
   const int nsc = atoi(argv[1]);
@@ -105,6 +106,8 @@ int main(int argc, char** argv) {
   std::vector<Write> settings;
   long reset_lines = 0;
   long last_line = -1;
+  int slot_cycles = 16;
+  int lead = 4;
   std::vector<long> start(static_cast<size_t>(nsc), 0);
   for (int a = 5 + nsc; a < argc; a++) {
     std::string arg = argv[a];
@@ -114,6 +117,10 @@ int main(int argc, char** argv) {
       reset_lines = std::stol(arg.substr(6));
     } else if (arg.rfind("lines=", 0) == 0) {
       last_line = std::stol(arg.substr(6));
+    } else if (arg.rfind("slot=", 0) == 0) {
+      slot_cycles = std::stoi(arg.substr(5));
+    } else if (arg.rfind("lead=", 0) == 0) {
+      lead = std::stoi(arg.substr(5));
     } else if (at != std::string::npos && std::stoi(arg.substr(0, at)) < nsc) {
       start[static_cast<size_t>(std::stoi(arg.substr(0, at)))] = std::stol(arg.substr(at + 1));
     } else if (eq != std::string::npos) {
@@ -125,7 +132,7 @@ int main(int argc, char** argv) {
     }
   }
 
-  Top top(nsc, p, ntaps, 16, 4);
+  Top top(nsc, p, ntaps, slot_cycles, lead);
   TopIn in;
 
   // the settings, then CTRL and APPLY, of every context
@@ -137,6 +144,9 @@ int main(int argc, char** argv) {
     writes.push_back({page + CTRL, 1u | ((static_cast<uint32_t>(mod16) >> c & 1u) << 1), from});
     writes.push_back({page + APPLY, 1u, from});
   }
+
+  // a context started later never holds back one started earlier
+  std::stable_sort(writes.begin(), writes.end(), [](const Write& a, const Write& b) { return a.from < b.from; });
 
   std::vector<Seen> seen(static_cast<size_t>(nsc));
   size_t next = 0;
