@@ -29,7 +29,7 @@ endif
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
-        study-dgd study-fxp study-rot study-slips study-window \
+        study-acq study-dgd study-fxp study-rot study-slips study-window \
         coverage cases frames $(addprefix unit-,$(UNITS))
 
 all: lint elab test
@@ -148,6 +148,19 @@ study-fxp: $(FXP_TRACE)
 	    --ntaps $$ntaps --trace $(FXP_TRACE) $$(test -f $$sts && echo --sts $$sts) \
 	    $(if $(FXP_FLOAT),--float $(FXP_FLOAT)) || rc=1; \
 	done; exit $$rc ) 2>&1 | tee $(BUILD)/fxp/timeline.log
+
+# Acquisition steps of the chained model on the acquisition cases of the
+# default build, every context alone and all at once, at eight enable times
+ACQ_CASES    ?= acq_dgd_half acq_dgd_035 acq_singular acq_four_16qam acq_four_qpsk_dgd \
+                dgd_half_psp0 dgd_half_psp22 dgd_half_psp45 half_symbol offset_350_ppm four_dgd \
+                $(foreach k,1 2,$(addsuffix -r$(k),acq_dgd_half acq_dgd_035 acq_singular \
+                  acq_four_16qam acq_four_qpsk_dgd))
+ACQ_ARGS     ?= --starts 40,140,260,400,530,660,800,930
+
+study-acq: $(FXP_TRACE)
+	mkdir -p $(BUILD)/acq
+	set -o pipefail; $(PYTHON) dv/tests/acq_study.py --trace $(FXP_TRACE) --out $(BUILD)/acq/cases \
+	  --jobs 2 $(ACQ_ARGS) $(ACQ_CASES) | tee $(BUILD)/acq/study.log
 
 # -----------------------------------------------------------------------------
 # Stimulus cases for a build
