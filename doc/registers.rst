@@ -197,7 +197,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 12:8, 20:16
      - ``step_cma``, ``step_rde``, ``step_dd``
-     - 0x00070606
+     - 0x00070605 (follows ``CFG``)
    * - 0x0C
      - ``TR_GAINS``
      - SH
@@ -239,13 +239,13 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 11:0
      - ``cma_updates``
-     - 800
+     - 200 (follows ``CFG``)
    * - 0x28
      - ``SYNC_UPDATES``
      - SH
      - 11:0, 27:16
      - ``rde_updates``, ``dd_updates``
-     - 0x00C800C8
+     - 0x019000C8 (follows ``CFG``)
    * - 0x2C
      - ``SYNC_THRESH``
      - SH
@@ -263,7 +263,7 @@ active set is driven to the units as ``osd_ctx_cfg_t``.
      - SH
      - 4:0, 20:16, 28:24
      - ``step_cma_16qam``, ``step_dd_16qam``, ``trk_step_16qam``
-     - 0x09070005
+     - 0x09070004 (follows ``CFG``)
    * - 0x38
      - ``ROT``
      - SH
@@ -337,9 +337,10 @@ takes ``trk_step`` with the rest of its control set. RDE runs for 16QAM
 only, so ``step_rde`` has no second copy. The 16QAM tracker step resets one
 step smaller than that of QPSK, because the tracker's adaptation noise
 costs 16QAM about 0.1 dB at a BER of 1e-2 (``osd_demap`` unit document,
-section 4.4). The 16QAM CMA step resets one step larger, because the
-smaller constant-modulus error of 16QAM otherwise needs about 40% more
-updates to settle at 14 dB. The header search
+section 4.4). The 16QAM CMA step resets one step larger than that of QPSK
+(but at P = 8 above 15 taps), because the smaller constant-modulus error of
+16QAM otherwise needs about 40% more updates to settle at 14 dB. The header
+search
 of ``osd_acq`` takes a start when at least ``sync_thresh`` of its 64 header
 symbols match. The timing detector of ``osd_tr`` takes
 ``8 * ted_window`` symbols per window (0 acts as 1) and drops a window whose
@@ -350,6 +351,46 @@ input rotator of ``osd_mimo`` adapts with the step ``2^-rot_step`` and
 leaks toward identity by ``2^-rot_leak`` per update. A ``rot_step`` of 0
 holds the rotator at identity, which is the reset, and a ``rot_leak`` of 0
 turns the leak off (``osd_mimo`` unit document, section 4).
+
+The reset values of ``STEPS``, ``STEPS_16QAM``, ``CMA_UPDATES`` and
+``SYNC_UPDATES`` follow ``CFG``, and the table above gives those of the
+default build. The engine serves a context with a fixed number of updates
+per cycle, so at P = 8 a context gets a quarter of the updates per symbol
+of P = 2. At P = 8 the CMA steps therefore reset one step larger, the
+settle count to a quarter and the DD count of SYNC to twice its value, so
+that acquisition fits the symbol targets and the taps enter TRACK about as
+well converged as at the smaller P. The gain of a 16QAM CMA update grows
+with the tap count, and above 15 taps the 16QAM CMA step keeps its value
+of the smaller P. The fields that change are listed below.
+
+.. list-table:: Reset values that follow CFG
+   :header-rows: 1
+
+   * - Field
+     - P = 2 or 4
+     - P = 8, up to 15 taps
+     - P = 8, 17 to 21 taps
+   * - ``step_cma``
+     - 6
+     - 5
+     - 5
+   * - ``step_cma_16qam``
+     - 5
+     - 4
+     - 5
+   * - ``cma_updates``
+     - 800
+     - 200
+     - 200
+   * - ``dd_updates``
+     - 200
+     - 400
+     - 400
+
+``sw/osd_regs.h`` gives the values of any build through
+``OSD_CTX_STEPS_RESET_OF``, ``OSD_CTX_STEPS_16QAM_RESET_OF``,
+``OSD_CTX_CMA_UPDATES_RESET_OF`` and ``OSD_CTX_SYNC_UPDATES_RESET_OF`` from
+``p`` and ``ntaps`` in ``BUILD0``.
 
 10.2.4 Shadow copy
 ^^^^^^^^^^^^^^^^^^

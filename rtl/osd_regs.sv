@@ -52,8 +52,16 @@ module osd_regs
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4F53_4401;
 
+  // At P = 8 a context gets a quarter of the engine updates per symbol of
+  // P = 2, so CMA takes a step twice as large and settles after a quarter of
+  // the updates, and SYNC makes twice the DD updates to finish the taps
+  // before TRACK. A 16QAM CMA update gains with the tap count, so above 15
+  // taps it keeps the smaller step.
+  localparam bit WIDE_BEAT = (CFG.p == 8);
+  localparam bit SHORT_SPAN = (CFG.ntaps <= 15);
+
   // Engine steps and loop gains, exponents of 2^-k
-  localparam logic [4:0] STEP_CMA_RESET = 5'd6;
+  localparam logic [4:0] STEP_CMA_RESET = WIDE_BEAT ? 5'd5 : 5'd6;
   localparam logic [4:0] STEP_RDE_RESET = 5'd6;
   localparam logic [4:0] STEP_DD_RESET = 5'd7;
   localparam logic [4:0] TR_KP_RESET = 5'd12;
@@ -65,8 +73,8 @@ module osd_regs
   localparam logic [4:0] TRK_STEP_RESET = 5'd8;
   localparam logic [4:0] FT_GAIN_RESET = 5'd10;
 
-  // 16QAM steps: CMA one step larger, the tracker one step smaller than QPSK
-  localparam logic [4:0] STEP_CMA_16QAM_RESET = 5'd5;
+  // 16QAM steps: the tracker one step smaller than QPSK
+  localparam logic [4:0] STEP_CMA_16QAM_RESET = (WIDE_BEAT && SHORT_SPAN) ? 5'd4 : 5'd5;
   localparam logic [4:0] STEP_DD_16QAM_RESET = 5'd7;
   localparam logic [4:0] TRK_STEP_16QAM_RESET = 5'd9;
 
@@ -79,9 +87,9 @@ module osd_regs
   localparam logic [7:0] HDR_THRESH_RESET = 8'd96;
   localparam logic [15:0] SNR_THRESH_RESET = 16'h0A00;
   localparam logic [15:0] CMA_THRESH_RESET = 16'h3600;
-  localparam logic [11:0] CMA_UPDATES_RESET = 12'd800;
+  localparam logic [11:0] CMA_UPDATES_RESET = WIDE_BEAT ? 12'd200 : 12'd800;
   localparam logic [11:0] RDE_UPDATES_RESET = 12'd200;
-  localparam logic [11:0] DD_UPDATES_RESET = 12'd200;
+  localparam logic [11:0] DD_UPDATES_RESET = WIDE_BEAT ? 12'd400 : 12'd200;
   localparam logic [6:0] SYNC_THRESH_RESET = 7'd48;
   localparam logic [5:0] TED_WINDOW_RESET = 6'd32;
   localparam logic [4:0] TED_DET_SHIFT_RESET = 5'd12;

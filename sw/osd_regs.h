@@ -1,8 +1,9 @@
 /* =============================================================================
  * osd_regs.h : osd register offsets, fields and reset values
  * =============================================================================
- * Reset values that depend on the build (BUILD0, BUILD1, the slot table and
- * ACQ_WINDOW) are those of the default build: four subcarriers, 8 symbols per
+ * Reset values that depend on the build (BUILD0, BUILD1, the slot table,
+ * ACQ_WINDOW, STEPS, STEPS_16QAM, CMA_UPDATES and SYNC_UPDATES) are those of
+ * the default build: four subcarriers, 8 symbols per
  * beat, 11 taps, 16 cycles per slot and a lead of 4 slots. BUILD0 and BUILD1
  * give the parameters of the build at hand.
  */
@@ -252,20 +253,28 @@
 
 #define OSD_CTX_CTRL_RESET                0x00000000u
 #define OSD_CTX_APPLY_RESET               0x00000000u
-#define OSD_CTX_STEPS_RESET               0x00070606u
+#define OSD_CTX_STEPS_RESET               0x00070605u
 #define OSD_CTX_TR_GAINS_RESET            0x100B110Cu
 #define OSD_CTX_LOOP_GAINS_RESET          0x090A0804u
 #define OSD_CTX_CPR_RESET                 0x00040320u
 #define OSD_CTX_LLR_RESET                 0x00806020u
 #define OSD_CTX_SNR_THRESH_RESET          0x00000A00u
 #define OSD_CTX_CMA_THRESH_RESET          0x00003600u
-#define OSD_CTX_CMA_UPDATES_RESET         0x00000320u
-#define OSD_CTX_SYNC_UPDATES_RESET        0x00C800C8u
+#define OSD_CTX_CMA_UPDATES_RESET         0x000000C8u
+#define OSD_CTX_SYNC_UPDATES_RESET        0x019000C8u
 #define OSD_CTX_SYNC_THRESH_RESET         0x00000030u
 #define OSD_CTX_TED_RESET                 0x00000C20u
-#define OSD_CTX_STEPS_16QAM_RESET         0x09070005u
+#define OSD_CTX_STEPS_16QAM_RESET         0x09070004u
 #define OSD_CTX_ROT_RESET                 0x00000C00u
 #define OSD_CTX_INT_STATUS_RESET          0x00000000u
 #define OSD_CTX_INT_ENABLE_RESET          0x00000000u
+
+/* CMA steps, settle count and SYNC counts of any build, with p and ntaps
+ * from BUILD0 */
+#define OSD_CTX_STEPS_RESET_OF(p)         ((p) == 8u ? 0x00070605u : 0x00070606u)
+#define OSD_CTX_STEPS_16QAM_RESET_OF(p, ntaps) \
+  ((p) == 8u && (ntaps) <= 15u ? 0x09070004u : 0x09070005u)
+#define OSD_CTX_CMA_UPDATES_RESET_OF(p)   ((p) == 8u ? 0x000000C8u : 0x00000320u)
+#define OSD_CTX_SYNC_UPDATES_RESET_OF(p)  ((p) == 8u ? 0x019000C8u : 0x00C800C8u)
 
 #endif /* OSD_REGS_H */

@@ -299,11 +299,10 @@ levels. That step is the reset value of ``STEPS_16QAM``, and the DD
 step of 16QAM resets to that of QPSK. The CMA step of 16QAM resets one
 step larger, so that CMA settles within its allowance.
 
-The model's defaults now equal the register reset values, except for the
-CMA settle count, which the model keeps at 128 updates against the 800 of
-``CMA_UPDATES``. With 800 the model reaches TRACK too late for three of its
-six-superframe acquisition cases. The breakdown at the reset settings,
-given by ``make study-16qam``, is listed below.
+The model's defaults equal the register reset values of its build. The
+breakdown below, given by ``make study-16qam``, was measured with the CMA
+steps of the smaller builds and a settle count of 128, and was not measured
+again at the reset values of P = 8.
 
 .. list-table:: 16QAM penalty at 1e-2 (dB), reset settings, seeds 2002, 2501, 2502
    :header-rows: 1

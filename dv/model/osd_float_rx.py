@@ -46,6 +46,25 @@ BPS_PHASES = np.arange(16) * math.pi / 32
 ANGLE_OF_CODE = np.array([0, 3, 1, 2])   # code {i<0, q<0} to quarter turns
 
 
+# CMA steps of the register reset (STEPS and STEPS_16QAM), larger at P = 8
+def cma_step_reset(p):
+    return 5 if p == 8 else 6
+
+
+def cma_step_16qam_reset(p, ntaps):
+    return 4 if p == 8 and ntaps <= 15 else 5
+
+
+# settle count and DD count of the register reset (CMA_UPDATES and
+# SYNC_UPDATES), a quarter and twice as many at P = 8
+def cma_updates_reset(p):
+    return 200 if p == 8 else 800
+
+
+def dd_updates_reset(p):
+    return 400 if p == 8 else 200
+
+
 # ------------------------------------------------------------------------------
 # Configuration
 # ------------------------------------------------------------------------------
@@ -64,9 +83,10 @@ class RxCfg:
     # Engine, at the register reset. osd_upd steps a tap by 2^-(s + 16) per
     # update whatever the tap count, which is mu = NORM * R2 * 2^-(s + 6) for
     # CMA, NORM * 10 * 2^-(s + 6) for RDE and NORM * 2^-(s + 2) for DD, with
-    # NORM the normalization at mu_taps taps (STEPS 6, 6 and 7).
+    # NORM the normalization at mu_taps taps (STEPS 6, 6 and 7, the CMA step
+    # 5 at P = 8). None takes the CMA step of the register reset of the build.
     mu_taps: int = 11
-    mu_cma: float = 22 * (90 / 128) ** 2 * 18 * 2.0 ** -12
+    mu_cma: float = None
     mu_rde: float = 22 * (90 / 128) ** 2 * 10 * 2.0 ** -12
     mu_dd: float = 22 * (90 / 128) ** 2 * 2.0 ** -9
     upd_delay: int = 8                # cycles from tap read to accumulate
@@ -76,11 +96,10 @@ class RxCfg:
     cma_thresh: dict = dataclasses.field(
         default_factory=lambda: {"qpsk": 0x3600 / (256 * 18.0 ** 2),
                                  "16qam": 0x3600 / (256 * 13.2 ** 2)})
-    # CMA_UPDATES resets to 800, which reaches TRACK too late for the
-    # six-superframe acquisition cases of the receiver's own tests
-    cma_updates: int = 128
+    # settle count and DD count, None for the register reset of the build
+    cma_updates: int = None
     rde_updates: int = 200
-    dd_updates: int = 200
+    dd_updates: int = None
     sing_thresh: float = 0.25
     spread_share: float = 0.75        # peak tap share of a row, below it CMA restarts
 
@@ -113,8 +132,10 @@ class RxCfg:
     slip_repair: bool = True          # look-ahead repair, else the pilot count alone
     slip_lag: int = 1                 # beats from a reference's beat to its correction
 
-    # 16QAM steps (STEPS_16QAM 5, 7 and 9), None for those of QPSK
-    mu_cma_16qam: float = 22 * (90 / 128) ** 2 * 13.2 * 2.0 ** -11
+    # 16QAM steps (STEPS_16QAM 5, 7 and 9, the CMA step 4 at P = 8 up to 15
+    # taps). None for the CMA step of the register reset, and for the DD
+    # step that of QPSK.
+    mu_cma_16qam: float = None
     mu_dd_16qam: float = None
     trk_step_16qam: float = 18 * 2.0 ** -12
 
@@ -137,6 +158,18 @@ class RxCfg:
     acq_window_rounds: int = 1000
     backoff_base: int = 4
     backoff_limit: int = 6
+
+    def __post_init__(self):
+        norm = 2 * self.mu_taps * (90 / 128) ** 2
+        if self.mu_cma is None:
+            self.mu_cma = norm * R2_CMA["qpsk"] * 2.0 ** -(cma_step_reset(self.p) + 6)
+        if self.mu_cma_16qam is None:
+            step = cma_step_16qam_reset(self.p, self.ntaps)
+            self.mu_cma_16qam = norm * R2_CMA["16qam"] * 2.0 ** -(step + 6)
+        if self.cma_updates is None:
+            self.cma_updates = cma_updates_reset(self.p)
+        if self.dd_updates is None:
+            self.dd_updates = dd_updates_reset(self.p)
 
     def default_table(self):
         table = []

@@ -123,7 +123,7 @@ def test_acquisition_lone_within_32768_symbols():
     assert symbols is not None and symbols <= 32768
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: CMA settles after about 915 updates at the register reset steps")
+@pytest.mark.xfail(strict=True, reason="known issue: CMA takes about 1,000 updates to settle at the register reset")
 def test_allowances_at_14db():
     rx, _ = lone_run()
     ctx = rx.ctxs[0]

@@ -149,6 +149,23 @@ package osd_tb_pkg;
       return (8192 + slot_cycles * p - 1) / (slot_cycles * p);
     endfunction
 
+    // CMA steps, settle count and SYNC counts after reset, which follow P
+    function bit [31:0] steps_reset();
+      return (p == 8) ? 32'h0007_0605 : 32'h0007_0606;
+    endfunction
+
+    function bit [31:0] steps_16qam_reset();
+      return (p == 8 && ntaps <= 15) ? 32'h0907_0004 : 32'h0907_0005;
+    endfunction
+
+    function int cma_updates_reset();
+      return (p == 8) ? 200 : 800;
+    endfunction
+
+    function bit [31:0] sync_updates_reset();
+      return (p == 8) ? 32'h0190_00c8 : 32'h00c8_00c8;
+    endfunction
+
     // symbol j of beat b is payload
     function bit is_payload(int beat, int j);
       int n = beat * p + j;
@@ -1142,17 +1159,17 @@ package osd_tb_pkg;
         string n = $sformatf("context %0d ", c);
         check_reg(osd_regmap::ctx(c, osd_regmap::CTRL), 0, {n, "CTRL"});
         check_reg(osd_regmap::ctx(c, osd_regmap::APPLY), 0, {n, "APPLY"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS), 32'h0007_0606, {n, "STEPS"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS), cfg.steps_reset(), {n, "STEPS"});
         check_reg(osd_regmap::ctx(c, osd_regmap::TR_GAINS), 32'h100b_110c, {n, "TR_GAINS"});
         check_reg(osd_regmap::ctx(c, osd_regmap::LOOP_GAINS), 32'h090a_0804, {n, "LOOP_GAINS"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0004_0320, {n, "CPR"});
         check_reg(osd_regmap::ctx(c, osd_regmap::LLR), 32'h0080_6020, {n, "LLR"});
         check_reg(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00, {n, "SNR_THRESH"});
         check_reg(osd_regmap::ctx(c, osd_regmap::CMA_THRESH), 32'h0000_3600, {n, "CMA_THRESH"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), 800, {n, "CMA_UPDATES"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), 32'h00c8_00c8, {n, "SYNC_UPDATES"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), cfg.cma_updates_reset(), {n, "CMA_UPDATES"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::SYNC_UPDATES), cfg.sync_updates_reset(), {n, "SYNC_UPDATES"});
         check_reg(osd_regmap::ctx(c, osd_regmap::TED), 32'h0000_0c20, {n, "TED"});
-        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), 32'h0907_0005, {n, "STEPS_16QAM"});
+        check_reg(osd_regmap::ctx(c, osd_regmap::STEPS_16QAM), cfg.steps_16qam_reset(), {n, "STEPS_16QAM"});
         check_reg(osd_regmap::ctx(c, osd_regmap::STATE), 0, {n, "STATE"});
         check_reg(osd_regmap::ctx(c, osd_regmap::NCO_WORD), 0, {n, "NCO_WORD"});
         check_reg(osd_regmap::ctx(c, osd_regmap::FOE_WORD), 0, {n, "FOE_WORD"});

@@ -29,10 +29,6 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
-# Settle count of the register reset, from the C header
-CMA_UPDATES_RESET = int(re.search(r"OSD_CTX_CMA_UPDATES_RESET\s+(0x[0-9A-Fa-f]+)u",
-                                  (ROOT / "sw" / "osd_regs.h").read_text()).group(1), 16)
-
 
 def read_list(path):
     tests = []
@@ -145,9 +141,9 @@ def post_check(exe, params, args, log):
         step, leak = rot & 0x1F, (rot >> 8) & 0x1F
         model_cfg += [f"rot_step={2.0 ** -step if step else 0.0}",
                       f"rot_leak={2.0 ** -leak if leak else 0.0}"]
-    # The receiver's own default settle count is not the register's
-    cma_updates = opts.get("ctx_cma_updates", CMA_UPDATES_RESET)
-    model_cfg.append(f"cma_updates={int(cma_updates)}")
+    # The receiver takes the register reset of its build unless the test writes another
+    if "ctx_cma_updates" in opts:
+        model_cfg.append(f"cma_updates={int(opts['ctx_cma_updates'])}")
     ok = True
     with open(log, "a") as f:
         for script in opts["post"].split(","):

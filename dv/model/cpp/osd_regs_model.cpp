@@ -40,7 +40,8 @@ uint32_t merge(uint32_t old, uint32_t data, uint32_t strb, uint32_t mask) {
 
 }  // namespace
 
-Regs::Regs(int nsc, int p, int slot_cycles) : nsc_(nsc), acq_window_reset_(acq_window_reset(p, slot_cycles)) {
+Regs::Regs(int nsc, int p, int ntaps, int slot_cycles)
+    : nsc_(nsc), p_(p), ntaps_(ntaps), acq_window_reset_(acq_window_reset(p, slot_cycles)) {
   reset();
 }
 
@@ -90,18 +91,18 @@ uint32_t Regs::ctx_mask(int reg) const {
 Regs::Set Regs::ctx_reset() const {
   Set s{};
   s[R_CTRL] = 0;
-  s[R_STEPS] = 0x00070606;
+  s[R_STEPS] = steps_reset(p_);
   s[R_TR_GAINS] = 0x100b110c;
   s[R_LOOP_GAINS] = 0x090a0804;
   s[R_CPR] = 0x00040320;
   s[R_LLR] = 0x00006020 | (LLR_SCALE_16QAM_RESET & 0xff) << 16;
   s[R_SNR_THRESH] = 0x00000a00;
   s[R_CMA_THRESH] = 0x00003600;
-  s[R_CMA_UPDATES] = 800;
-  s[R_SYNC_UPDATES] = 0x00c800c8;
+  s[R_CMA_UPDATES] = cma_updates_reset(p_);
+  s[R_SYNC_UPDATES] = sync_updates_reset(p_);
   s[R_SYNC_THRESH] = SYNC_THRESH_RESET;
   s[R_TED] = 0x00000c20;
-  s[R_STEPS_16QAM] = STEPS_16QAM_RESET;
+  s[R_STEPS_16QAM] = steps_16qam_reset(p_, ntaps_);
   s[R_ROT] = ROT_RESET;
   return s;
 }

@@ -16,8 +16,17 @@ namespace osd_model {
 // -----------------------------------------------------------------------------
 constexpr uint32_t LLR_SCALE_16QAM_RESET = 0x80;
 constexpr uint32_t SYNC_THRESH_RESET = 48;
-constexpr uint32_t STEPS_16QAM_RESET = 0x09070005;
 constexpr uint32_t ROT_RESET = 0x00000c00;
+
+// CMA steps, settle count and DD count, larger steps, a quarter of the
+// settle count and twice the DD count at P = 8, the 16QAM step kept above
+// 15 taps
+constexpr uint32_t steps_reset(int p) { return p == 8 ? 0x00070605u : 0x00070606u; }
+constexpr uint32_t steps_16qam_reset(int p, int ntaps) {
+  return p == 8 && ntaps <= 15 ? 0x09070004u : 0x09070005u;
+}
+constexpr uint32_t cma_updates_reset(int p) { return p == 8 ? 200u : 800u; }
+constexpr uint32_t sync_updates_reset(int p) { return p == 8 ? 0x019000c8u : 0x00c800c8u; }
 
 // rounds that span the 131,072 symbols of 64 rounds of the default build
 constexpr uint32_t acq_window_reset(int p, int slot_cycles) {
@@ -93,7 +102,7 @@ struct RegsIn {
 // -----------------------------------------------------------------------------
 class Regs {
  public:
-  Regs(int nsc, int p, int slot_cycles);
+  Regs(int nsc, int p, int ntaps, int slot_cycles);
   void reset();
   // outputs of the cycle, all from registers
   RegsOut begin() const;
@@ -128,6 +137,8 @@ class Regs {
   ActiveCfg decode(const Set& set) const;
 
   int nsc_;
+  int p_;
+  int ntaps_;
   uint32_t acq_window_reset_;
   std::array<Set, MAX_NSC> shadow_{};
   std::array<Set, MAX_NSC> active_{};

@@ -9,7 +9,7 @@ namespace osd_model {
 Top::Top(int nsc, int p, int ntaps, int slot_cycles, int lead)
     : nsc_(nsc),
       p_(p),
-      regs_(nsc, p, slot_cycles),
+      regs_(nsc, p, ntaps, slot_cycles),
       ctx_(nsc, slot_cycles, lead),
       upd_(nsc, p, ntaps, slot_cycles, lead),
       acq_(nsc, p) {

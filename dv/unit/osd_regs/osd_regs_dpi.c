@@ -126,6 +126,23 @@ int osd_acq_window_reset_of(int p, int slot_cycles) {
   return (int)OSD_ACQ_WINDOW_RESET_OF(p, slot_cycles);
 }
 
+/* STEPS, STEPS_16QAM, CMA_UPDATES and SYNC_UPDATES resets of any build */
+int osd_steps_reset_of(int p) {
+  return (int)OSD_CTX_STEPS_RESET_OF((unsigned)p);
+}
+
+int osd_steps_16qam_reset_of(int p, int ntaps) {
+  return (int)OSD_CTX_STEPS_16QAM_RESET_OF((unsigned)p, (unsigned)ntaps);
+}
+
+int osd_cma_updates_reset_of(int p) {
+  return (int)OSD_CTX_CMA_UPDATES_RESET_OF((unsigned)p);
+}
+
+int osd_sync_updates_reset_of(int p) {
+  return (int)OSD_CTX_SYNC_UPDATES_RESET_OF((unsigned)p);
+}
+
 #ifdef __cplusplus
 }
 #endif

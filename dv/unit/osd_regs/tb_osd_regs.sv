@@ -7,6 +7,10 @@
 // -----------------------------------------------------------------------------
 import "DPI-C" function int osd_reg_count();
 import "DPI-C" function int osd_acq_window_reset_of(int p, int slot_cycles);
+import "DPI-C" function int osd_steps_reset_of(int p);
+import "DPI-C" function int osd_steps_16qam_reset_of(int p, int ntaps);
+import "DPI-C" function int osd_cma_updates_reset_of(int p);
+import "DPI-C" function int osd_sync_updates_reset_of(int p);
 import "DPI-C" function void osd_reg_info(
   input  int idx,
   output int offset,
@@ -680,6 +684,24 @@ module tb_osd_regs;
     if (err || rdata !== 32'(osd_acq_window_reset_of(CFG_TWO.p, CFG_TWO.slot_cycles))
         || glb_cfg_two.acq_window !== 16'(osd_acq_window_reset_of(CFG_TWO.p, CFG_TWO.slot_cycles)))
       fail($sformatf("ACQ_WINDOW of two contexts 0x%08h", rdata));
+    // CMA steps, settle count and SYNC counts follow p and ntaps
+    if (model.reset_of['h108] !== 32'(osd_steps_reset_of(CFG.p))
+        || model.reset_of['h134] !== 32'(osd_steps_16qam_reset_of(CFG.p, CFG.ntaps))
+        || model.reset_of['h124] !== 32'(osd_cma_updates_reset_of(CFG.p))
+        || model.reset_of['h128] !== 32'(osd_sync_updates_reset_of(CFG.p)))
+      fail("CMA step, settle and SYNC resets of the default build against the header formulas");
+    master_two.transfer(1'b0, 'h208, 0, 4'h0, rdata, err);
+    if (err || rdata !== 32'(osd_steps_reset_of(CFG_TWO.p)))
+      fail($sformatf("STEPS of two contexts 0x%08h", rdata));
+    master_two.transfer(1'b0, 'h234, 0, 4'h0, rdata, err);
+    if (err || rdata !== 32'(osd_steps_16qam_reset_of(CFG_TWO.p, CFG_TWO.ntaps)))
+      fail($sformatf("STEPS_16QAM of two contexts 0x%08h", rdata));
+    master_two.transfer(1'b0, 'h224, 0, 4'h0, rdata, err);
+    if (err || rdata !== 32'(osd_cma_updates_reset_of(CFG_TWO.p)))
+      fail($sformatf("CMA_UPDATES of two contexts 0x%08h", rdata));
+    master_two.transfer(1'b0, 'h228, 0, 4'h0, rdata, err);
+    if (err || rdata !== 32'(osd_sync_updates_reset_of(CFG_TWO.p)))
+      fail($sformatf("SYNC_UPDATES of two contexts 0x%08h", rdata));
     master_two.transfer(1'b0, 'h010, 0, 4'h0, rdata, err);
     if (err || rdata !== 32'h0000_0098)
       fail($sformatf("SLOT_TABLE0 of two contexts 0x%08h", rdata));
