@@ -29,30 +29,39 @@ numbering is a resolved entry.
    * - 2
      - The fixed-point penalty misses 0.3 dB on
        ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
-       and 50 krad/s after it, rotator off) by 0.49 and 0.59 dB mean (0.59
-       and 0.90 dB worst) on subcarriers 0 and 1, while both receivers
-       lose about 4 dB to the rotation (entry 7), and on
+       and 50 krad/s after it, rotator off), where subcarrier 0 of the RTL
+       fails two attempts and has no superframe in TRACK to compare,
+       subcarrier 1 is 3.98 dB below the model (mean, 4.40 dB worst) with
+       5 to 111 pilot slip corrections per superframe, and subcarrier 3 is
+       1.06 dB below (mean, 1.96 dB worst), while both receivers lose
+       about 4 dB to the rotation (entry 7), and on
        ``fxp_dgd_half_parity_128`` (entry 6). Every other fixed-point case
        meets it, among them ``corner_dgd_half``, ``fxp_rot50k_after_dgd``,
        ``fxp_rot50k_before_dgd`` and ``fxp_dgd_half_parity`` (``make
        test-top``).
      - On the default-build case the cycle slips of both receivers on the
-       unfollowed rotation dominate the output SNR. The penalties on the
-       DGD cases came from the floating-point receiver's configuration
+       unfollowed rotation dominate the output SNR, and the superframes
+       compared depend on where each acquisition attempt ends, which the
+       CMA steps and counts of the register reset move. The penalties on
+       the DGD cases came from the floating-point receiver's configuration
        (its first sample, settle count and step scaling), which now
        follows the registers (``make study-fxp``).
    * - 3
-     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build by a
-       hundredth: ``ber_16qam_full`` is at 0.41, 0.51, 0.42 and 0.43 dB
-       and ``ber_16qam_b_full`` at 0.51, 0.35, 0.50 and 0.50 dB. On the
+     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build:
+       ``ber_16qam_full`` is at 0.50, 0.59, 0.45 and 0.48 dB and
+       ``ber_16qam_b_full`` at 0.48, 0.44, 0.42 and 0.49 dB. On the
        reduced build ``ber_16qam`` (0.40 and 0.35 dB), ``ber_16qam_r1``
        (0.39 and 0.43 dB) and ``ber_16qam_b`` (0.44 and 0.31 dB) meet it
        (``make test-top``). The floating-point receiver is at 0.37 to 0.43
        dB on the default-build samples (``make study-slips``, entry 48).
-     - Slips corrected by the counted rule are not repaired (entry 39),
-       and the RTL slips more often than the floating-point receiver
-       (entry 40). Five design attempts have been made, the last a tie
-       rule of the unwrapper that was not taken (entry 40).
+     - The test scores every superframe from the entry to TRACK, and on
+       the default build the first superframe in TRACK has more errors
+       than the later ones, because in TRACK the engine makes 128 updates
+       per superframe at P = 8. Slips corrected by the counted rule are not
+       repaired (entry 39), and the RTL slips more often than the
+       floating-point receiver (entry 40). Five design attempts have been
+       made, the last a tie rule of the unwrapper that was not taken
+       (entry 40).
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
@@ -145,11 +154,16 @@ numbering is a resolved entry.
        confirm the move.
      - The status record does not carry the NCO word.
    * - 22
-     - The four-at-once target is held on the default build for two
-       channel realizations (``acq_four_full``, and ``acq_four_dgd_full``
-       with one subcarrier at a DGD of T/2). The three realizations of
-       ``acq_four`` run with P = 2, which gets more engine rounds per
-       symbol than P = 8.
+     - The four-at-once target is held on the default build for four
+       channel realizations (``acq_four_full``, ``acq_four_dgd_full`` with
+       one subcarrier at a DGD of T/2, ``acq_four_16qam_full`` and
+       ``acq_four_qpsk_dgd_full``) and the lone target for six
+       (``acq_dgd_half_full_c0``, ``acq_dgd_035_full_c3`` and
+       ``acq_singular_full_c0`` to ``c3``). The realizations of
+       ``acq_four`` and ``acq_lone`` run with P = 2 and 4, which get more
+       engine updates per symbol than P = 8. Over more realizations and
+       enable times the chained model misses both targets on a few
+       channels (entry 50).
      - More default-build seeds were left out to keep CI time down.
    * - 24
      - The phase margins of the clock-tone loop at the default gains are
@@ -223,19 +237,15 @@ numbering is a resolved entry.
        and the restart from the last TRACK value (``dark_return``), not by
        the threshold.
    * - 32
-     - The floating-point receiver settles CMA after 128 updates below the
-       threshold, while ``CMA_UPDATES`` resets to 800. The fixed-point
-       penalty therefore runs the receiver at the test's settle count, 800
-       unless the test writes another. At the register reset steps the
-       receiver's own CMA allowance check fails, with 915 updates to
-       settle against the 800 of the plan (``test_allowances_at_14db``, an
-       expected failure of ``make test-py``).
-     - At 800 the receiver reaches TRACK too late for five of its own
-       acquisition tests (a lone subcarrier after 32,088 symbols, four at
-       once after up to 56,800, ``dgd_half_psp45`` subcarrier 1 after
-       44,160), and at 128 the RTL misses the lone target on
-       ``acq_dgd_psp22_c1`` (41,736 symbols after a failed attempt). No
-       reset value serves both.
+     - The floating-point receiver's own allowance check fails at the
+       register reset of P = 8: CMA takes 1,022 updates to settle against
+       the 800 of the plan (``test_allowances_at_14db``, an expected
+       failure of ``make test-py``).
+     - The receiver takes the settle count, the steps and the DD count of
+       the register reset of its build, 200 CMA updates at P = 8, and the
+       count of 1,022 includes the updates before the error energy falls
+       below the threshold. Its acquisition tests reach TRACK within the
+       targets (``make test-py``).
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
        goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` (42,032 cells
@@ -346,8 +356,9 @@ numbering is a resolved entry.
        CMA, so with a settle count of 32 the singularity check read taps
        of the old parity.
      - Found in review. At most the reports of slots already served are
-       counted, a small part of the 800 updates of the register reset. No
-       report bit marks the first slot after a command.
+       counted, against a settle count of 200 at the register reset of
+       P = 8 and 800 at P = 2 and 4. No report bit marks the first slot
+       after a command.
    * - 46
      - In five of the twelve cases of the DGD matrix on the floating-point
        receiver the row shift leaves row Y on tap C + 2, where 4 to 17 %
@@ -387,3 +398,27 @@ numbering is a resolved entry.
      - The model now counts on arrival. A copy of the lane test with one
        slip in three beats told the two timings apart, but is not in the
        suite.
+   * - 50
+     - The chained model misses the lone target in 7 of 672 acquisitions
+       and the four-at-once target in 4 of 672 on the acquisition cases of
+       the default build, every subcarrier alone and all four at once at
+       eight enable times (``make study-acq``). Alone, QPSK at 14 dB and a
+       DGD of 0.31 T (``acq_four_qpsk_dgd`` subcarrier 1, three seeds)
+       takes 33,808 to 36,608 symbols, QPSK at T/2 (``dgd_half_psp22``
+       subcarrier 0) 37,552, 16QAM through the singular Jones matrix
+       (``acq_singular`` subcarrier 2) 35,368, and 16QAM at T/2
+       (``dgd_half_psp45`` subcarrier 3) 74,288 after a failed attempt.
+       At once, 16QAM through the singular matrix takes 67,080 and 75,144
+       symbols and once does not reach TRACK within ten superframes, and
+       16QAM at T/2 takes 69,952. The median is 20,200 symbols alone and
+       33,976 at once.
+     - All but one of these restarted CMA on the other parity,
+       orthogonalized the taps, shifted a row or failed an attempt, the
+       other left the saddle of the singular matrix late, and most entered
+       SYNC just after a header, so the search waited most of a superframe.
+       The
+       register reset of P = 8 is the design change taken. An earlier
+       frequency estimate, a settle count that waits for the energy
+       average, a parity restart that keeps the polarization of the taps
+       and an earlier or later spread check were tried on the chained
+       model only and did not remove these.

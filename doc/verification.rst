@@ -150,6 +150,16 @@ are listed below.
    * - ``acq_four_dgd_full``
      - four at once on the default build within 65,536 symbols, one
        subcarrier at a DGD of T/2 and +100 ppm
+   * - ``acq_dgd_half_full_c0``, ``acq_dgd_035_full_c3``,
+       ``acq_singular_full_c0`` to ``acq_singular_full_c3``
+     - lone acquisition on the default build within 32,768 symbols, QPSK
+       at 14 dB at DGDs of T/2 and 0.35 T with random principal states,
+       and through the singular Jones matrix QPSK at 14 and 16 dB and
+       16QAM at 18 and 20 dB
+   * - ``acq_four_16qam_full``, ``acq_four_qpsk_dgd_full``
+     - four at once on the default build within 65,536 symbols, 16QAM at
+       18 to 20 dB, and QPSK at 14 dB with subcarriers at DGDs of 0.31 and
+       0.40 T
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
@@ -186,11 +196,14 @@ below. A figure in any document names the make target that measured it.
      - 32,768 symbols or fewer
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
        ``acq_lone_r2``, ``acq_half_symbol_c*``, ``acq_350_ppm_c*``,
-       ``dark_return`` (RTL)
+       ``dark_return``, ``acq_dgd_half_full_c0``, ``acq_dgd_035_full_c3``,
+       ``acq_singular_full_c*`` (RTL), ``make study-acq`` (chained model)
    * - four at once
      - 65,536 symbols or fewer
      - ``make test-py`` (model), ``acq_four_full``, ``acq_four``,
-       ``acq_four_r1``, ``acq_four_r2``, ``acq_four_dgd_full`` (RTL)
+       ``acq_four_r1``, ``acq_four_r2``, ``acq_four_dgd_full``,
+       ``acq_four_16qam_full``, ``acq_four_qpsk_dgd_full`` (RTL),
+       ``make study-acq`` (chained model)
    * - isolation
      - bit-identical LLR and status streams
      - ``isolation``, ``iso_sweep_c0`` to ``iso_sweep_c3``, ``dark_return``
@@ -290,7 +303,8 @@ them.
      - Tests
    * - 4, 8, 11 (default)
      - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
-       ``ber_16qam_full``, ``acq_four_dgd_full``
+       ``ber_16qam_full``, ``acq_four_dgd_full``, the lone and four-at-once
+       acquisition tests of the default build
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
        ``corner``, ``resets``, ``dark_return``
@@ -300,8 +314,8 @@ them.
 Note that the reduced builds take fewer symbols per engine round than the
 default build, because a round has a fixed number of cycles and a beat
 carries ``P`` symbols. A reduced build therefore acquires in fewer symbols,
-and only ``acq_four_full`` holds the default build to the four-at-once
-target.
+so the default build has acquisition tests of its own, alone and four at
+once.
 
 A case name ``<case>-r<k>`` in the test list is the named case with every
 channel seed moved by 10,000 ``k``. ``run_top.py`` makes it in the build
@@ -358,6 +372,54 @@ core to build.
 
 Every realization of a case keeps its header positions, so the times of
 different seeds lie close together.
+
+The acquisition tests of the default build are listed below, at its
+register reset (CMA steps 5 and 4, settle count 200, DD count 400).
+
+.. list-table:: Acquisition on the default build, symbols from enable to TRACK
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - Symbols
+     - Target
+     - Run time
+   * - ``acq_dgd_half_full_c0``
+     - QPSK, 14 dB, DGD T/2
+     - 27,728
+     - 32,768
+     - 7 s
+   * - ``acq_dgd_035_full_c3``
+     - QPSK, 14 dB, DGD 0.35 T
+     - 23,648
+     - 32,768
+     - 7 s
+   * - ``acq_singular_full_c0`` to ``c3``
+     - singular Jones matrix, QPSK at 14 and 16 dB, 16QAM at 18 and
+       20 dB
+     - 22,984 to 26,456
+     - 32,768
+     - 5 to 7 s
+   * - ``acq_four_full``
+     - four QPSK, 14 dB
+     - 24,840 to 31,968
+     - 65,536
+     - 12 s
+   * - ``acq_four_dgd_full``
+     - four QPSK, 14 dB, one at DGD T/2
+     - 28,496 to 34,320
+     - 65,536
+     - 10 s
+   * - ``acq_four_qpsk_dgd_full``
+     - four QPSK, 14 dB, two at DGDs of 0.31 and 0.40 T
+     - 24,744 to 44,936
+     - 65,536
+     - 16 s
+   * - ``acq_four_16qam_full``
+     - four 16QAM, 18 to 20 dB
+     - 31,120 to 41,032
+     - 65,536
+     - 16 s
 
 The other new tests are listed below with their outcome.
 
