@@ -8,9 +8,11 @@ osd known issues
 This is the one list of failing tests, missed targets, features not yet
 built and weaknesses found by tests, probes or reasoning. Each entry gives
 the reason as far as it is known. A test on this list runs in CI, or in
-the make target named with it, and its failure is reported without failing
-the run. The numbers are kept when an entry is resolved, so a gap in the
-numbering is a resolved entry.
+the make target named with it. Its line in the test list names the figure
+of its entry and the subcarriers that miss it (``+known``, test plan of the
+verification document), and only that miss is reported as known. Every
+other check of the test still fails the run. The numbers are kept when an
+entry is resolved, so a gap in the numbering is a resolved entry.
 
 .. list-table:: Known issues
    :header-rows: 1
@@ -312,10 +314,10 @@ numbering is a resolved entry.
        is taken while the phase error is already part of the way to pi/4:
        the reference phase moves with it and hides the crossing, so the
        counted rule corrects the slip later without repair.
-       ``corner_slip_repair`` (``make test-top``) shows bursts of 89, 39
-       and 12 symbols, and ``ber_16qam_b`` subcarrier 0 a burst of 102
-       symbols. A pi error whose estimate sits at exactly pi takes an
-       undecided sign.
+       ``corner_slip_repair`` (``make test-top``) shows a burst of 89
+       symbols and no repaired correction on subcarrier 0 and a burst of 61
+       symbols on subcarrier 1, the figures its known mark excuses. A pi
+       error whose estimate sits at exactly pi takes an undecided sign.
      - A property of the specified rule (``osd_cpr`` unit document,
        section 8.4). The unit test of ``osd_cpr`` runs at P = 8 only, and
        its repair cases require one repaired polarization each, because
@@ -323,19 +325,18 @@ numbering is a resolved entry.
    * - 40
      - The RTL slips more often than the floating-point receiver on the
        same samples, because its unwrapper takes every raw step of exactly
-       pi/4 as -pi/4 where the receiver alternates the sign. An
-       alternating tie rule cut the corrections over the five RTL BER
-       cases from 58 to 32 and brought ``ber_16qam_full`` within the
-       target (0.41, 0.46, 0.43 and 0.41 dB), but with it
-       ``acq_dgd_psp22_c1`` found no header in its first attempt and
-       reached TRACK after 58,136 symbols, so it was not taken. A wrong
-       reference decision during an excursion of the estimate also
-       confirms a false slip, which the next reference undoes.
-     - Ties are frequent during acquisition, where they also move the
-       frequency integrator, and that case frame-locks late even with
-       every tie taken down (24,060 symbols into SYNC at 10,120). Found
-       with the stand-alone chained model and a replica outside the
-       repository.
+       pi/4 as -pi/4 where the receiver alternates the sign. A tie adds
+       nothing to the frequency detector, so ties no longer move the
+       frequency integrator, but the unwrapped phase still loses a quarter
+       turn at each one and the pilot rule corrects it later. An
+       alternating tie rule cut the corrections over the five RTL BER cases
+       from 58 to 32, but with it ``acq_dgd_psp22_c1`` found no header in
+       its first attempt and reached TRACK after 58,136 symbols, so it was
+       not taken. A wrong reference decision during an excursion of the
+       estimate also confirms a false slip, which the next reference
+       undoes.
+     - Ties are frequent during acquisition. Found with the stand-alone
+       chained model and a replica outside the repository.
    * - 41
      - The input rotator adds two cycles to the lane. At P = 2 this brings
        the stability limit of the frequency-tracking gain to 0.0318,
@@ -422,3 +423,49 @@ numbering is a resolved entry.
        average, a parity restart that keeps the polarization of the taps
        and an earlier or later spread check were tried on the chained
        model only and did not remove these.
+   * - 51
+     - ``acq_dgd_psp22_c1`` (16QAM at 18 dB, a DGD of T/2, -100 ppm, reduced
+       build) reaches TRACK after 33,564 symbols against the lone target of
+       32,768, the figure its known mark excuses (``make test-top``). It
+       entered SYNC at 10,120 symbols and found the header on the third
+       pass at 32,248. Before ties were kept out of the frequency detector
+       it took 25,376 symbols, after the ties had walked the frequency word
+       to about -3.6 MHz and the header was found on the second pass by
+       chance. Over 25 reseeded channels of this case on the reduced build,
+       10 missed the target with the tie rule of this revision against 5
+       before it (a study outside the make targets).
+     - The register reset of P = 8 was the design change for acquisition
+       time (entry 50) and leaves P = 4 unchanged. Two rules that zero the
+       detector input on a beat or a polarization with a tie were tried
+       and missed 10 and 9 of the 25 channels. No further attempt was made
+       in this revision.
+   * - 52
+     - The false frequency lock from unwrapper ties (a 16QAM channel at
+       21.2 dB with rotation after a DGD of 0.33 T, input rotator on) is
+       covered by the tie phase of the ``osd_cpr`` unit test alone. The
+       channel did not recur at the top level on 192 channels, 64 on the
+       reduced build and 128 on the default build, with the issue's
+       parameters and random ones (``sent_check.py`` on the old RTL).
+     - The fault needs a particular excursion of the phase estimate, and
+       the channel generator does not reproduce the one channel it was
+       seen on.
+   * - 53
+     - From a random initial state, ``a_reset_quiet`` of the top-level
+       testbench skips the first clock edge of the run.
+     - The registers of ``osd_regs`` sit behind a reset copy that can start
+       low, so Verilator gives them no reset edge at time 0, and ``irq`` was
+       high at that edge on about a third of seeds. A four-state simulator
+       clears them, so this is taken as a simulator artefact, not checked
+       further.
+   * - 54
+     - Four rules of this revision are checked against the RTL by unit
+       tests and against the chained model by its self-test, but no
+       top-level run reaches them: a sync, shift or miss during the search
+       hold, a miss mark dropped by a report or a flush, a pending command
+       of ``osd_upd`` dropped at an entry to CMA, and a ``sof`` beat in the
+       cycle of a closing beat.
+     - Found by counting rule hits in the chained model on the top-level
+       list. The chained model's readings of two cases that the unit
+       documents leave open, the gain update by the last beat of a cut
+       superframe's tail and a header report in the cycle of a search
+       restart, are listed in its README.

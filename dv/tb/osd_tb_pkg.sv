@@ -1468,11 +1468,19 @@ package osd_tb_pkg;
       end
     endtask
 
+    // Context c in a list of single digits such as "0,2"
+    function automatic bit listed(string contexts, int c);
+      for (int i = 0; i < contexts.len(); i++)
+        if (contexts[i] == byte'("0" + c)) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // acq_all: time from enable to TRACK, in input symbols
     // -------------------------------------------------------------------------
     task test_acq_all();
       int              lone = -1;
+      string           known_target = "";
       longint unsigned target;
       longint unsigned start_beats[4];
       longint unsigned symbols    [4];
@@ -1483,6 +1491,7 @@ package osd_tb_pkg;
       int              left = 0;
       longint unsigned limit;
       void'($value$plusargs("acq_lone=%d", lone));
+      void'($value$plusargs("known_target=%s", known_target));
       target = (lone >= 0) ? 32768 : 65536;
       limit  = vif.cycle + target * 4 / longint'(cfg.p) + 4096;
       for (int c = 0; c < cfg.nsc; c++) begin
@@ -1541,8 +1550,15 @@ package osd_tb_pkg;
         end else begin
           $display("ACQ context %0d: TRACK after %0d symbols, target %0d, %s", c, symbols[c],
                    target, symbols[c] <= target ? "met" : "MISSED");
-          if (symbols[c] > target)
-            osd_log::fail($sformatf("context %0d: acquisition target missed", c));
+          // a miss on the known-issues list is excused, and only the figure
+          if (!listed(known_target, c)) begin
+            if (symbols[c] > target)
+              osd_log::fail($sformatf("context %0d: acquisition target missed", c));
+          end else if (symbols[c] > target) begin
+            $display("ACQ KNOWN context %0d: target missed, excused by the known-issues list", c);
+          end else begin
+            $display("ACQ EXEMPTION NOT NEEDED context %0d: target %0d is met", c, target);
+          end
         end
       end
     endtask

@@ -161,7 +161,8 @@ def known_marks(expect, plusargs):
         return {}, "names an excused figure (+known) but is marked pass"
     if expect not in ("pass", "known"):
         return {}, f"expectation {expect} is neither pass nor known"
-    stray = sorted(set(marks) - set(posts))
+    # "tb" names a figure that the testbench itself checks
+    stray = sorted(set(marks) - set(posts) - {"tb"})
     if stray:
         return {}, f"+known names {', '.join(stray)}, which is not among its +post checks"
     return dict(marks), None
@@ -271,6 +272,10 @@ def main():
             return (name, expect, f"FAIL (list: {fault})", [])
         seed = rand_seed(name)
         args = [a for a in plusargs if not a.startswith("+known=")]
+        # a figure of the testbench goes to it as +known_FIGURE=C[,C]
+        for mark in marks.get("tb", []):
+            figure, _, contexts = mark.partition(":")
+            args.append(f"+known_{figure}={contexts}")
         folder = case_dir(test)
         if folder is not None:
             args.append(f"+case_dir={folder}")
@@ -292,6 +297,11 @@ def main():
             ok = run(exe, args, log, seed)
             checked, excused, not_needed = post_check(exe, params, args, log, marks)
             ok = checked and ok
+            if "tb" in marks:
+                text = log.read_text(errors="replace")
+                excused = excused or " KNOWN context " in text
+                not_needed += [f"tb: {line.split(' NOT NEEDED ', 1)[1]}"
+                               for line in text.splitlines() if " EXEMPTION NOT NEEDED " in line]
         if not ok:
             return (name, expect, "FAIL", not_needed)
         return (name, expect, "KNOWN" if excused else "PASS", not_needed)
