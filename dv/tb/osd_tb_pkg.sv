@@ -327,6 +327,7 @@ package osd_tb_pkg;
     int pace[4];  // a file lane takes a line only in every pace-th cycle
     bit stop;
     longint unsigned beats[4];  // valid beats driven
+    longint unsigned file_beats[4];  // valid lines taken from the file, driven or not
     longint unsigned lines[4];
     longint unsigned force_cycle;  // random lanes drive a valid beat here
 
@@ -432,6 +433,7 @@ package osd_tb_pkg;
             $fatal(
                 1, "stimulus %s line %0d: expected %0d words", cfg.stim[c], lines[c], 1 + 4 * cfg.p
             );
+          if (valid) file_beats[c]++;
           if (dense[c] && !valid) continue;
           break;
         end
@@ -519,6 +521,9 @@ package osd_tb_pkg;
     bit                    sent_watch         [4];  // whole superframes end in TRACK
     int                    sent_matches       [4];
     longint unsigned       sent_whole         [4];
+    bit                    cut_open           [4];  // the last record ended a cut superframe
+    longint unsigned       cut_sof_cycle      [4];
+    longint unsigned       cut_ends           [4];
 
     function new(osd_tb_cfg cfg);
       this.cfg = cfg;
@@ -527,6 +532,8 @@ package osd_tb_pkg;
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
         sent_watch[c] = 1'b0;
+        cut_open[c] = 1'b0;
+        cut_ends[c] = 0;
       end
       reset();
     endfunction
@@ -539,6 +546,7 @@ package osd_tb_pkg;
         have_sts[c]     = 1'b0;
         expect_first[c] = 1'b0;
         sf_sent_last[c] = 1'b0;
+        cut_open[c]     = 1'b0;
       end
     endfunction
 
@@ -546,6 +554,7 @@ package osd_tb_pkg;
     function void context_restart(int c);
       have_sts[c]     = 1'b0;
       expect_first[c] = 1'b1;
+      cut_open[c]     = 1'b0;
     endfunction
 
     // osd_demap model queue, popped for every beat, closing beats included,
@@ -677,6 +686,23 @@ package osd_tb_pkg;
                       hdr_thresh[c]
                       ));
 
+      // A cut superframe ends once. The superframe after it opens at the next
+      // sof beat, at least 8192/P beats after the cut one's, so no record
+      // may come before its last beat could.
+      if (sent_watch[c] && cut_open[c] &&
+          b.cycle < cut_sof_cycle[c] + 2 * longint'(cfg.beats_per_sf())) begin
+        cut_ends[c]++;
+        osd_log::fail($sformatf(
+                      "lane %0d: status record in cycle %0d (sf_count %0d, state %0d) ends again the superframe cut with its sof in cycle %0d",
+                      c,
+                      b.cycle,
+                      r.sf_count,
+                      r.state,
+                      cut_sof_cycle[c]
+                      ));
+      end
+      cut_open[c] = 1'b0;
+
       // a sent superframe ends with its status beat one cycle after TLAST
       if (sf_sent_last[c] && b.cycle == last_tlast_cycle[c] + 1) begin
         if (r.cut != sf_cut[c])
@@ -710,6 +736,10 @@ package osd_tb_pkg;
                           r.hdr_matches,
                           sent_matches[c]
                           ));
+        end
+        if (sf_cut[c]) begin
+          cut_open[c]      = 1'b1;
+          cut_sof_cycle[c] = sof_cycle[c];
         end
         sf_sent_last[c] = 1'b0;
       end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
@@ -2665,6 +2695,50 @@ package osd_tb_pkg;
     // With miss_limit 1 written while both track, context 0 loses lock on a
     // header threshold above 128 and context 1 on an SNR threshold of
     // 127 dB. The superframe that opens after the loss must not be sent.
+    bit lol_end_seen[4];
+
+    // Each loss here is counted at the end of a whole superframe, in the
+    // cycle in which the sof beat after its TLAST reaches the framing stage.
+    // That beat opens nothing, so the LLR stream stays silent and the next
+    // record is that of the superframe not sent, at its last beat, uncut.
+    task watch_lol_at_end(int c);
+      longint unsigned tlast_cycle = 0;
+      longint unsigned after = 0;
+      longint unsigned prev_cycle = 0;
+      osd_status_t     prev;
+      osd_status_t     r;
+      bit              have = 1'b0;
+      lol_end_seen[c] = 1'b0;
+      while (!lol_end_seen[c]) begin
+        @(negedge vif.clk);
+        if (vif.llr_tvalid[c]) begin
+          if (vif.llr_tlast[c] && !vif.llr_tuser[c][cfg.p+2]) begin
+            tlast_cycle = vif.cycle;
+            after = 0;
+          end else begin
+            after++;
+          end
+        end
+        if (!vif.sts_tvalid[c]) continue;
+        r = osd_status_t'(vif.sts_tdata[c]);
+        if (have && r.lol_count == prev.lol_count + 16'd1) begin
+          lol_end_seen[c] = 1'b1;
+          $display("LOL_CUT context %0d: loss counted at the superframe with TLAST in cycle %0d and its record in cycle %0d (state %0d, hdr_miss %0d, SNR %.2f dB), then %0d LLR beats, next record in cycle %0d (sf_count %0d, state %0d, cut %0d)",
+                   c, tlast_cycle, prev_cycle, prev.state, prev.hdr_miss,
+                   real'($signed(prev.snr)) / 256.0, after, vif.cycle, r.sf_count, r.state, r.cut);
+          if (prev_cycle != tlast_cycle + 1 || prev.state != LOCK_TRACK)
+            osd_log::fail($sformatf("lol_cut: context %0d lost lock away from a superframe end", c));
+          else if (after != 0 || r.cut ||
+                   vif.cycle < tlast_cycle + 1 + longint'(cfg.beats_per_sf()))
+            osd_log::fail($sformatf("lol_cut: context %0d opened the superframe after the loss (%0d LLR beats, next record in cycle %0d with cut %0d)",
+                                    c, after, vif.cycle, r.cut));
+        end
+        prev       = r;
+        prev_cycle = vif.cycle;
+        have       = 1'b1;
+      end
+    endtask
+
     task test_lol_cut();
       bit        [3:0] both = 4'b0011;
       longint unsigned start_beats[4];
@@ -2685,6 +2759,10 @@ package osd_tb_pkg;
       while ((sb.sent_whole[0] < 2 || sb.sent_whole[1] < 2) && vif.cycle < limit)
         @(negedge vif.clk);
       for (int c = 0; c < 2; c++) read_counts(c, lc[c], lol[c], att[c], fail[c]);
+      fork
+        watch_lol_at_end(0);
+        watch_lol_at_end(1);
+      join_none
 
       // miss_limit 1 with a header miss in every superframe, or low SNR
       osd_log::note("lol_cut: miss_limit 1, hdr_thresh 200 on context 0, SNR_THRESH 0x7F00 on context 1");
@@ -2709,6 +2787,8 @@ package osd_tb_pkg;
                  lol[c], lol1, sb.sent_whole[c], sb.cut_sfs[c]);
         if (lol1 <= lol[c])
           osd_log::fail($sformatf("lol_cut: context %0d did not lose lock", c));
+        else if (!lol_end_seen[c])
+          osd_log::fail($sformatf("lol_cut: context %0d: no record after the loss of lock", c));
       end
     endtask
 
@@ -2812,16 +2892,24 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // miss_limit: TRACK held at miss_limit 0 and 1
     // -------------------------------------------------------------------------
+    // With +ctx_snr_thresh=<hex> the threshold lies above the SNR of the
+    // superframe that ends first in TRACK, which began before frame lock,
+    // and below that of the framed ones, so that superframe must not count
+    // a low SNR.
     task test_miss_limit();
       bit        [3:0] both = 4'b0011;
       longint unsigned start_beats[4];
       longint unsigned limit;
       int              held[4];
       bit              lost[4];
+      bit       [15:0] snr_thresh;
+      bit              snr_given = $value$plusargs("ctx_snr_thresh=%h", snr_thresh);
       if (cfg.nsc < 2) $fatal(1, "miss_limit: needs two contexts");
 
       // applied while OFF, before the enable
       for (int c = 0; c < 2; c++) begin
+        if (snr_given)
+          apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'(snr_thresh));
         apb.write(osd_regmap::ctx(c, osd_regmap::CPR), 32'h0000_0320 | (32'(c) << 16));
         apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
         wait_apply(c, 16);
@@ -2841,9 +2929,14 @@ package osd_tb_pkg;
           if (!new_record(c)) continue;
           r = sb.prev_sts[c];
           if (r.state == LOCK_TRACK) begin
-            if (held[c] == 0)
-              $display("MISS_LIMIT context %0d: first record in TRACK, cycle %0d, %0d header matches, hdr_miss %0d",
-                       c, vif.cycle, r.hdr_matches, r.hdr_miss);
+            if (held[c] == 0) begin
+              $display("MISS_LIMIT context %0d: first record in TRACK, cycle %0d, framed %0d, %0d header matches, hdr_miss %0d, SNR %.2f dB",
+                       c, vif.cycle, r.framed, r.hdr_matches, r.hdr_miss,
+                       real'($signed(r.snr)) / 256.0);
+              if (snr_given && (r.framed || $signed(r.snr) >= $signed(snr_thresh)))
+                osd_log::fail($sformatf("miss_limit: context %0d: the first record in TRACK is framed or not below SNR_THRESH 0x%04h, so the case does not test the rule",
+                                        c, snr_thresh));
+            end
             if (!lost[c]) held[c]++;
           end else if (held[c] > 0 && !lost[c]) begin
             lost[c] = 1'b1;
@@ -3106,6 +3199,286 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Case metadata
+    // -------------------------------------------------------------------------
+    // value of a "key value" line of a lane's case metadata
+    function real meta_real(int c, string key);
+      string name = $sformatf("%s/%s.sc%0d.meta", cfg.case_dir, cfg.case_name, c);
+      int    fd = $fopen(name, "r");
+      string line;
+      real   value;
+      bit    found = 1'b0;
+      if (fd == 0) $fatal(1, "cannot open %s", name);
+      while (!found && $fgets(line, fd) != 0)
+        if (line.len() > key.len() && line.substr(0, key.len()) == {key, " "})
+          found = $sscanf(line.substr(key.len() + 1, line.len() - 1), "%f", value) == 1;
+      $fclose(fd);
+      if (!found) $fatal(1, "%s has no %s", name, key);
+      return value;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // edge_race: a header across the end of the first miss period in SYNC
+    // -------------------------------------------------------------------------
+    // A lone context 3 MHz inside +Rs/8 gets the right estimate with the
+    // edge flag set. The context leaves the slot table while it is in FOE,
+    // so the estimate is written only when the table returns, and the input
+    // pauses over that write. The search therefore starts on the input beat
+    // after the pause, and the header of a later superframe is placed with
+    // edge_lead of its 64/P beats inside the first 8192/P beats of the
+    // search. The context must not track on a word Rs/4 from the estimate.
+    localparam real SYMBOL_RATE = 3.125e9;
+
+    task test_edge_race();
+      int              c = 0;
+      int              lead = 14;
+      int              bps = cfg.beats_per_sf();
+      longint          start_symbol;
+      longint          true_word;
+      longint          estimate;
+      longint          header_beat;
+      longint          pause_beat;
+      longint          superframe = 1;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      longint unsigned limit;
+      longint unsigned pause_cycle;
+      bit       [31:0] word;
+      bit       [31:0] table_none;
+      osd_lock_e       state;
+      bit              framed;
+      void'($value$plusargs("edge_lead=%d", lead));
+      start_symbol = longint'(meta_real(c, "start_symbol"));
+      true_word = longint'(meta_real(c, "freq_hz") / (2.0 * SYMBOL_RATE) * 4294967296.0);
+      table_none = osd_regmap::table_reset(cfg.nsc) & ~(32'hf << 4 * c);
+
+      watch_sent(c);
+      enable_set(4'(1 << c), start_beats);
+
+      // no slot for the context from its FOE on
+      limit = vif.cycle + symbol_cycles(65536);
+      do sample_state(c);
+      while (seen_state[c] != LOCK_FOE && vif.cycle < limit);
+      if (seen_state[c] != LOCK_FOE) begin
+        osd_log::fail($sformatf("edge_race: context %0d not in FOE (%s)", c, seen_state[c].name()));
+        return;
+      end
+      apb.write(osd_regmap::SLOT_TABLE0, table_none);
+      apb.write(osd_regmap::SLOT_TABLE1, table_none);
+      apb.write(osd_regmap::CAPS, 32'h0808_0808 & ~(32'h1f << 8 * c));
+      apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+
+      // the estimate, held back from the NCO
+      do apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), word);
+      while (word == 0 && vif.cycle < limit);
+      read_state(c, state, framed);
+      estimate = longint'($signed(word));
+      $display("EDGE_RACE context %0d: estimate 0x%08h in cycle %0d, channel 0x%08h, state %s", c,
+               word, vif.cycle, 32'(true_word), state.name());
+      if (word == 0 || state != LOCK_FOE) begin
+        osd_log::fail("edge_race: no estimate held back in FOE");
+        return;
+      end
+      if (estimate - true_word > (1 << 26) || true_word - estimate > (1 << 26)) begin
+        osd_log::fail("edge_race: the estimate is not the channel's offset, so the race is not set up");
+        return;
+      end
+
+      // The lane takes no file line during the pause, so the first beat of
+      // the search is beat pause_beat of the case and case beat b is beat
+      // b - pause_beat + 1 of the search.
+      do begin
+        superframe++;
+        header_beat = (superframe * SF_SYMBOLS - start_symbol) / cfg.p;
+        pause_beat  = header_beat + lead - bps;
+      end while (pause_beat < longint'(drv.file_beats[c]) + 8);
+      while (longint'(drv.file_beats[c]) < pause_beat) begin
+        @(negedge vif.clk);
+        #1;
+      end
+      drv.pace[c] = 32'h7fff_ffff;
+      pause_cycle = vif.cycle;
+      apb.write(osd_regmap::SLOT_TABLE0, osd_regmap::table_reset(cfg.nsc));
+      apb.write(osd_regmap::SLOT_TABLE1, osd_regmap::table_reset(cfg.nsc));
+      apb.write(osd_regmap::CAPS, 32'h0808_0808);
+      apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+      do sample_state(c);
+      while (seen_state[c] == LOCK_FOE && vif.cycle < pause_cycle + 2048);
+      drv.pace[c] = 1;
+      $display("EDGE_RACE context %0d: input paused after case beat %0d for %0d cycles, %s, header of superframe %0d from case beat %0d lane %0d, %0d of its beats in the first %0d",
+               c, pause_beat, vif.cycle - pause_cycle, seen_state[c].name(), superframe,
+               header_beat, (superframe * SF_SYMBOLS - start_symbol) % cfg.p, lead, bps);
+      if (seen_state[c] != LOCK_SYNC) begin
+        osd_log::fail($sformatf("edge_race: context %0d not in SYNC after the write", c));
+        return;
+      end
+
+      // TRACK on the estimate, and whole superframes with their header
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
+      apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), word);
+      $display("EDGE_RACE context %0d: %s after %0d symbols, word 0x%08h", c, seen_state[c].name(),
+               symbols[c], word);
+      if (symbols[c] < 0) begin
+        osd_log::fail($sformatf("edge_race: context %0d not in TRACK", c));
+        return;
+      end
+      if (longint'($signed(word)) - true_word > (1 << 26) ||
+          true_word - longint'($signed(word)) > (1 << 26))
+        osd_log::fail($sformatf("edge_race: context %0d in TRACK on word 0x%08h, estimate 0x%08h",
+                                c, word, 32'(estimate)));
+      wait_cycles(4 * sf_cycles());
+      $display("EDGE_RACE context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
+               sb.cut_sfs[c]);
+      if (sb.sent_whole[c] < 3)
+        osd_log::fail($sformatf("edge_race: context %0d sent %0d whole superframes", c,
+                                sb.sent_whole[c]));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // sync_flush_repeat: every buffer error in SYNC fails the attempt
+    // -------------------------------------------------------------------------
+    // SNR_THRESH 0x7F00 holds the context in SYNC after frame lock, and its
+    // beats come back to back until the elastic buffer overflows, in every
+    // attempt. Each overflow must enter BACKOFF with one more failure and no
+    // loss of lock, so a leaf that overflows in every attempt backs off.
+    task test_sync_flush_repeat();
+      int              c = 0;
+      int              errors = 2;
+      longint unsigned start_beats[4];
+      longint unsigned limit;
+      longint unsigned start;
+      int              lock_count, lol_count, attempts, failures;
+      int              lock_before, lol_before, attempts_before, failures_before;
+      bit       [31:0] v;
+      void'($value$plusargs("flush_errors=%d", errors));
+      apb.write(osd_regmap::ACQ_WINDOW, 32'hffff);
+      apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_7f00);
+      enable_set(4'(1 << c), start_beats);
+
+      for (int n = 1; n <= errors; n++) begin
+        // frame lock in SYNC
+        limit = vif.cycle + symbol_cycles(65536) + round_cycles() * 256;
+        do sample_state(c);
+        while (!(seen_state[c] == LOCK_SYNC && seen_framed[c]) && vif.cycle < limit);
+        if (!(seen_state[c] == LOCK_SYNC && seen_framed[c])) begin
+          osd_log::fail($sformatf("sync_flush_repeat: attempt %0d of context %0d without frame lock in SYNC (%s)",
+                                  n, c, seen_state[c].name()));
+          return;
+        end
+        read_counts(c, lock_before, lol_before, attempts_before, failures_before);
+
+        // back-to-back beats until the buffer error
+        apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+        drv.dense[c] = 1'b1;
+        start = vif.cycle;
+        limit = vif.cycle + 16 * sf_cycles();
+        do begin
+          apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+          if (v[3]) break;
+          sample_state(c);
+        end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
+        drv.dense[c] = 1'b0;
+        if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        sample_state(c);
+        read_counts(c, lock_count, lol_count, attempts, failures);
+        $display("SYNC_FLUSH_REPEAT context %0d: buffer error %0d after %0d cycles of back-to-back beats, then %s, attempts %0d to %0d, failures %0d to %0d, lol_count %0d",
+                 c, n, vif.cycle - start, seen_state[c].name(), attempts_before, attempts,
+                 failures_before, failures, lol_count);
+        if (!v[3]) begin
+          osd_log::fail($sformatf("sync_flush_repeat: no buffer error in SYNC (%s, framed %0d)",
+                                  seen_state[c].name(), seen_framed[c]));
+          return;
+        end
+        if (seen_state[c] != LOCK_BACKOFF || failures != failures_before + 1 ||
+            lol_count != lol_before || lock_count != 0)
+          osd_log::fail($sformatf("sync_flush_repeat: buffer error %0d in SYNC gave %s with failures %0d to %0d and lol_count %0d, not BACKOFF with one more failure",
+                                  n, seen_state[c].name(), failures_before, failures, lol_count));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // cut_tail: a superframe cut by the watchdog ends once
+    // -------------------------------------------------------------------------
+    // The input of a tracking context stops a quarter (context 0) or three
+    // quarters (context 1) into a superframe being sent. The watchdog closes
+    // it, and when the input returns the rest of its beats arrive and must
+    // end nothing. The record after the closing beat is the only one of
+    // that superframe, and the next is that of the superframe after it.
+    task cut_tail_trial(int c, int eighths, int watchdog, int back);
+      longint unsigned limit;
+      longint unsigned last;
+      longint unsigned cut_before = sb.cut_sfs[c];
+      longint unsigned records;
+      longint unsigned cut_cycle;
+      osd_status_t     r;
+
+      // stop eighths / 8 of a superframe after an LLR sof beat
+      limit = vif.cycle + 2 * sf_cycles();
+      do @(negedge vif.clk);
+      while (!(vif.llr_tvalid[c] && vif.llr_tuser[c][cfg.p+1]) && vif.cycle < limit);
+      wait_cycles(sf_cycles() * longint'(eighths) / 8);
+      stop_after_beat(c, last);
+
+      // closing beat and its record
+      limit = vif.cycle + longint'(watchdog) + 256;
+      while (sb.cut_sfs[c] == cut_before && vif.cycle < limit) @(negedge vif.clk);
+      cut_cycle = vif.cycle;
+      wait_cycles(3);
+      r = sb.prev_sts[c];
+      $display("CUT_TAIL context %0d: input stopped after cycle %0d, closing beat in cycle %0d, its sof in cycle %0d, record sf_count %0d, cut %0d, err_flags %b",
+               c, last, cut_cycle, sb.cut_sof_cycle[c], r.sf_count, r.cut, r.err_flags);
+      if (sb.cut_sfs[c] != cut_before + 1 || !r.cut || !r.err_flags[1]) begin
+        osd_log::fail($sformatf("cut_tail: context %0d not closed by the watchdog", c));
+        drv.mute[c] = 1'b0;
+        return;
+      end
+      wait_cycles(longint'(back));
+      drv.mute[c] = 1'b0;
+
+      // the next two records, both of superframes not sent
+      records = sb.sts_beats[c];
+      for (int n = 1; n <= 2; n++) begin
+        limit = vif.cycle + 2 * sf_cycles();
+        while (sb.sts_beats[c] == records && vif.cycle < limit) @(negedge vif.clk);
+        if (sb.sts_beats[c] == records) begin
+          osd_log::fail($sformatf("cut_tail: context %0d: no record %0d after the closing beat", c, n));
+          return;
+        end
+        records = sb.sts_beats[c];
+        r = sb.prev_sts[c];
+        $display("CUT_TAIL context %0d: record %0d after the cut in cycle %0d, sf_count %0d, state %0d, cut %0d",
+                 c, n, vif.cycle - 1, r.sf_count, r.state, r.cut);
+      end
+    endtask
+
+    task test_cut_tail();
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      int              watchdog = 300;
+      if (cfg.nsc < 2) $fatal(1, "cut_tail: needs two contexts");
+      apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
+      watch_sent(0);
+      watch_sent(1);
+      enable_set(both, start_beats);
+      wait_track(both, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < 2; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("cut_tail: context %0d not in TRACK within 65536 symbols", c));
+          return;
+        end
+      wait_cycles(2 * sf_cycles());
+      fork
+        cut_tail_trial(0, 2, watchdog, 100);
+        cut_tail_trial(1, 6, watchdog, 100);
+      join
+      for (int c = 0; c < 2; c++)
+        $display("CUT_TAIL context %0d: %0d whole superframes, %0d cut, %0d status records, %0d second ends",
+                 c, sb.sent_whole[c], sb.cut_sfs[c], sb.sts_beats[c], sb.cut_ends[c]);
+    endtask
+
+    // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task run();
@@ -3144,6 +3517,9 @@ package osd_tb_pkg;
         "miss_limit":        test_miss_limit();
         "sync_flush":        test_sync_flush();
         "wd_lower":          test_wd_lower();
+        "edge_race":         test_edge_race();
+        "sync_flush_repeat": test_sync_flush_repeat();
+        "cut_tail":          test_cut_tail();
         default:             $fatal(1, "unknown test %s", cfg.test);
       endcase
       wait_cycles(4);

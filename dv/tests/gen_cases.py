@@ -376,6 +376,26 @@ CASES = {
              freq_hz=-70e6, ppm=-100.0, timing=0.4, start_symbol=3900,
              ppm_steps=((3 * SF, -150.0), (14 * SF, -50.0))),
     ]),
+    # 3 MHz inside +Rs/8 for the edge_race test, which places a header at the
+    # end of the first miss period of SYNC
+    "edge_race": dict(superframes=12, subcarriers=[
+        dict(seed=3901, mods=("qpsk",), snr_db=16.0, linewidth_hz=200e3,
+             freq_hz=387.6e6, start_symbol=1000),
+    ]),
+    # +300 MHz, so that the superframe ending first after frame lock holds
+    # beats derotated before the estimate was applied
+    "lock_offset": dict(superframes=12, subcarriers=[
+        dict(seed=4001, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=300e6, start_symbol=2700),
+        dict(seed=4002, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=300e6, timing=0.3, start_symbol=2008),
+    ]),
+    # sample clock 150 ppm slow throughout, so that back-to-back beats
+    # overflow the elastic buffer in every attempt
+    "sync_flush_repeat": dict(superframes=26, subcarriers=[
+        dict(seed=3811, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
+             freq_hz=-70e6, ppm=-150.0, timing=0.4, start_symbol=3900),
+    ]),
 }
 
 # The third and fourth entries of the DGD matrix cases with their own seeds,
