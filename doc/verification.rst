@@ -164,7 +164,8 @@ below.
      - ``miss_limit`` 1 applied to two tracking contexts, one with
        ``hdr_thresh`` 200 and one with ``SNR_THRESH`` 0x7F00, so each loses
        lock at the next superframe end; no superframe is sent whole after
-       the loss
+       the loss, and the ``sof`` beat that meets the loss opens no
+       superframe, so no LLR beat and no closing beat follow it
    * - ``held_sof``
      - the input of a tracking context stops 2, 5 and 8 beats after a
        ``sof`` beat enters the lane, the watchdog (150 to 350 cycles) closes
@@ -185,6 +186,24 @@ below.
      - ``WATCHDOG`` lowered from 400 to 50 and from 1,000 to 100 below the
        running count; the closing beat and the interrupt come as one cycle
        after a count that reaches the limit, and a pending disable applies
+   * - ``corner_edge_retry_race``
+     - QPSK 3 MHz inside +Rs/8 with the right estimate and the edge flag,
+       the header placed with 14 of its 16 beats in the first miss period
+       of the search; TRACK on the estimate, not Rs/4 from it, and every
+       whole superframe in TRACK with its header and data
+   * - ``miss_limit_offset``
+     - ``miss_limit`` 0 and 1 at +300 MHz with ``SNR_THRESH`` 0x1000, which
+       the superframe that ends first in TRACK misses because it began
+       before the estimate was applied; TRACK is held with no loss of lock
+   * - ``cut_tail``
+     - the watchdog cuts a superframe a quarter and three quarters through,
+       and its rest arrives when the input returns; the cut superframe has
+       one status record and the next record is that of the superframe
+       after it
+   * - ``sync_flush_repeat``
+     - two elastic-buffer overflows while ``SNR_THRESH`` 0x7F00 holds a
+       framed context in SYNC; each enters BACKOFF with ``failures`` one
+       higher and no loss of lock
 
 2.3 Models
 ----------
@@ -261,7 +280,9 @@ The corner cases of the requirements and their tests are listed below.
      - Test
    * - offset at the Rs/8 edge
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
-       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``
+       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``,
+       ``corner_edge_retry_race`` (header across the end of the first miss
+       period)
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
        ``make test-py`` (``pol_singular`` on the model),
@@ -299,10 +320,15 @@ The corner cases of the requirements and their tests are listed below.
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
    * - elastic-buffer overflow and a starved lane
      - ``unit-osd_tr`` (phase 3), ``buf_error``, ``sync_flush`` (overflow in
-       SYNC after frame lock)
+       SYNC after frame lock), ``sync_flush_repeat`` (an overflow in every
+       attempt)
    * - loss of lock with a superframe about to open, input lost just after
        a ``sof`` beat
      - ``lol_cut``, ``held_sof``
+   * - the rest of a cut superframe arriving after its closing beat
+     - ``held_sof``, ``cut_tail``
+   * - the first superframe after frame lock begun before the estimate
+     - ``miss_limit_offset``
 
 6 Builds
 ========
