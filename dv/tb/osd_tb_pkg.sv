@@ -523,11 +523,15 @@ package osd_tb_pkg;
     longint unsigned       sent_whole         [4];
     bit                    cut_open           [4];  // the last record ended a cut superframe
     longint unsigned       cut_sof_cycle      [4];
+    longint unsigned       cut_sof_beats      [4];
     longint unsigned       cut_ends           [4];
+    longint unsigned       sof_beats          [4];  // input beats driven at the LLR sof beat
+    osd_chan_driver        drv;
 
     function new(osd_tb_cfg cfg);
       this.cfg = cfg;
       chain = null;
+      drv = null;
       for (int c = 0; c < 4; c++) begin
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
@@ -618,6 +622,7 @@ package osd_tb_pkg;
                         ));
         in_sf[c]     = 1'b1;
         sof_cycle[c] = b.cycle;
+        sof_beats[c] = drv != null ? drv.beats[c] : 0;
         beat_idx[c]  = 0;
         sf_mod16[c]  = mod16;
         if (first_track_cycle[c] < 0) first_track_cycle[c] = int'(b.cycle);
@@ -688,17 +693,20 @@ package osd_tb_pkg;
 
       // A cut superframe ends once. The superframe after it opens at the next
       // sof beat, at least 8192/P beats after the cut one's, so no record
-      // may come before its last beat could.
-      if (sent_watch[c] && cut_open[c] &&
-          b.cycle < cut_sof_cycle[c] + 2 * longint'(cfg.beats_per_sf())) begin
+      // may come before the lane has taken twice 8192/P beats from that
+      // sof beat. The 256 beats spare cover a frame lock of a new attempt,
+      // which can move the end of the next superframe a little earlier.
+      if (sent_watch[c] && cut_open[c] && drv != null &&
+          drv.beats[c] + 256 < cut_sof_beats[c] + 2 * longint'(cfg.beats_per_sf())) begin
         cut_ends[c]++;
         osd_log::fail($sformatf(
-                      "lane %0d: status record in cycle %0d (sf_count %0d, state %0d) ends again the superframe cut with its sof in cycle %0d",
+                      "lane %0d: status record in cycle %0d (sf_count %0d, state %0d) ends again the superframe cut with its sof in cycle %0d, %0d input beats after that sof",
                       c,
                       b.cycle,
                       r.sf_count,
                       r.state,
-                      cut_sof_cycle[c]
+                      cut_sof_cycle[c],
+                      drv.beats[c] - cut_sof_beats[c]
                       ));
       end
       cut_open[c] = 1'b0;
@@ -740,6 +748,7 @@ package osd_tb_pkg;
         if (sf_cut[c]) begin
           cut_open[c]      = 1'b1;
           cut_sof_cycle[c] = sof_cycle[c];
+          cut_sof_beats[c] = sof_beats[c];
         end
         sf_sent_last[c] = 1'b0;
       end else if (in_sf[c] && b.cycle != sof_cycle[c]) begin
@@ -1093,6 +1102,7 @@ package osd_tb_pkg;
       apb = new(apb_vif);
       drv = new(vif, cfg);
       sb  = new(cfg);
+      sb.drv = drv;
       mon = new(vif, cfg, sb);
       rng = new(64'(cfg.seed) + 64'h1000);
       for (int c = 0; c < 4; c++) begin
@@ -3404,7 +3414,9 @@ package osd_tb_pkg;
     // quarters (context 1) into a superframe being sent. The watchdog closes
     // it, and when the input returns the rest of its beats arrive and must
     // end nothing. The record after the closing beat is the only one of
-    // that superframe, and the next is that of the superframe after it.
+    // that superframe, and the next is that of a superframe after it. That
+    // one ends a superframe after its sof beat, or later when a frame lock
+    // of the new attempt moves its end.
     task cut_tail_trial(int c, int eighths, int watchdog, int back);
       longint unsigned limit;
       longint unsigned last;
@@ -3436,20 +3448,17 @@ package osd_tb_pkg;
       wait_cycles(longint'(back));
       drv.mute[c] = 1'b0;
 
-      // the next two records, both of superframes not sent
+      // the next record, of the superframe after the cut one
       records = sb.sts_beats[c];
-      for (int n = 1; n <= 2; n++) begin
-        limit = vif.cycle + 2 * sf_cycles();
-        while (sb.sts_beats[c] == records && vif.cycle < limit) @(negedge vif.clk);
-        if (sb.sts_beats[c] == records) begin
-          osd_log::fail($sformatf("cut_tail: context %0d: no record %0d after the closing beat", c, n));
-          return;
-        end
-        records = sb.sts_beats[c];
-        r = sb.prev_sts[c];
-        $display("CUT_TAIL context %0d: record %0d after the cut in cycle %0d, sf_count %0d, state %0d, cut %0d",
-                 c, n, vif.cycle - 1, r.sf_count, r.state, r.cut);
+      limit = vif.cycle + 4 * sf_cycles();
+      while (sb.sts_beats[c] == records && vif.cycle < limit) @(negedge vif.clk);
+      if (sb.sts_beats[c] == records) begin
+        osd_log::fail($sformatf("cut_tail: context %0d: no record after the closing beat", c));
+        return;
       end
+      r = sb.prev_sts[c];
+      $display("CUT_TAIL context %0d: next record in cycle %0d, sf_count %0d, state %0d, framed %0d, cut %0d",
+               c, vif.cycle - 1, r.sf_count, r.state, r.framed, r.cut);
     endtask
 
     task test_cut_tail();
