@@ -483,10 +483,10 @@ The other new tests are listed below with their outcome.
        streams bit-identical in both runs
      - 33 s
 
-The tests of the rules for whole superframes, the miss limit and the
-watchdog are listed below with their outcome. ``sent_check.py`` also
-checks every whole superframe on the stream dumps, except in
-``wd_lower``.
+The tests of the rules for whole superframes, the miss limit, the
+watchdog, the edge retry and the buffer error in SYNC are listed below
+with their outcome. ``sent_check.py`` also checks every whole superframe
+on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
 
 .. list-table:: Receiver rule tests
    :header-rows: 1
@@ -497,16 +497,20 @@ checks every whole superframe on the stream dumps, except in
      - Run time
    * - ``lol_cut``
      - 2, 4, 7
-     - pass, each context loses lock once and the superframe being sent
-       then ends with a closing beat, four whole superframes each, all in
-       TRACK with a BER of 0 on the sent superframe
-     - 14 s
+     - fail, the ``osd_ctx`` probe finds ``ctl.lol`` low in the cycle in
+       which each loss is counted, where the model has it high. The port
+       checks pass: each context loses lock once at a superframe end, no
+       LLR beat follows that TLAST, the next record (uncut, in FOE) comes
+       2,100 and 2,098 cycles after it, and four whole superframes each
+       are in TRACK with a BER of 0
+     - 11 s
    * - ``held_sof``
      - 2, 4, 7
-     - pass, three stops, each closed by the watchdog with one closing
-       beat, no superframe opened by the held ``sof`` beat, TRACK again
-       14,276 to 17,412 symbols after each return
-     - 27 s
+     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
+       three stops, each closed by the watchdog with one closing beat and
+       one record, no superframe opened by the held ``sof`` beat, TRACK
+       again 14,276 to 17,412 symbols after each return
+     - 21 s
    * - ``miss_limit_low``
      - 2, 4, 7
      - pass, the first records in TRACK have 35 and 30 header matches and
@@ -515,10 +519,10 @@ checks every whole superframe on the stream dumps, except in
    * - ``sync_flush``
      - 2, 4, 7
      - pass, the buffer overflows after 16,086 cycles of back-to-back beats
-       at -150 ppm and the context enters CMA, TRACK 5,028 symbols after
+       at -150 ppm and the context enters BACKOFF, TRACK 5,400 symbols after
        ``SNR_THRESH`` returns to 0x0A00, two whole superframes with 128
        header matches
-     - 24 s
+     - 17 s
    * - ``corner_edge_rs8_dgd``
      - 2, 4, 7
      - pass, five whole superframes per context, in TRACK with 128 header
@@ -526,10 +530,38 @@ checks every whole superframe on the stream dumps, except in
      - 14 s
    * - ``wd_lower``
      - 2, 4, 7
-     - pass, the closing beat and ``irq`` come 3 and 4 cycles after the
-       write that lowers the limit, as 2 and 3 cycles after a count that
-       reaches an unchanged limit, and the pending disable applies
+     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
+       the closing beat and ``irq`` come 3 and 4 cycles after the write
+       that lowers the limit, as 2 and 3 cycles after a count that reaches
+       an unchanged limit, and the pending disable applies
+     - 5 s
+   * - ``corner_edge_retry_race``
+     - 2, 4, 7
+     - pass, the estimate 0x0FE01000 (channel 0x0FE047D4) is written
+       during an input pause of 159 cycles and the header placed with 14
+       beats in the first miss period, TRACK 9,800 symbols later on the
+       estimate, three whole superframes with 128 header matches and a
+       BER of 0
+     - 8 s
+   * - ``miss_limit_offset``
+     - 2, 4, 7
+     - pass, the first records in TRACK are unframed at 12.35 and 15.45 dB
+       against ``SNR_THRESH`` 16 dB, four records in TRACK each,
+       ``lol_count`` 0
      - 7 s
+   * - ``cut_tail``
+     - 2, 4, 7
+     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
+       both cuts have one flagged record, and the next records, in FOE
+       and in TRACK after a frame lock that moved the end, come 4,600
+       and 6,292 cycles after the cut superframe's ``sof`` beat
+     - 8 s
+   * - ``sync_flush_repeat``
+     - 2, 4, 7
+     - pass, the buffer overflows after 16,986 and 15,288 cycles of
+       back-to-back beats at -150 ppm, each time into BACKOFF with
+       ``failures`` from 0 to 1 and 1 to 2, ``lol_count`` 0
+     - 15 s
 
 8 Coverage
 ==========
