@@ -497,20 +497,17 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
      - Run time
    * - ``lol_cut``
      - 2, 4, 7
-     - fail, the ``osd_ctx`` probe finds ``ctl.lol`` low in the cycle in
-       which each loss is counted, where the model has it high. The port
-       checks pass: each context loses lock once at a superframe end, no
-       LLR beat follows that TLAST, the next record (uncut, in FOE) comes
+     - pass, each context loses lock once at a superframe end, no LLR
+       beat follows that TLAST, the next record (uncut, in FOE) comes
        2,100 and 2,098 cycles after it, and four whole superframes each
        are in TRACK with a BER of 0
      - 11 s
    * - ``held_sof``
      - 2, 4, 7
-     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
-       three stops, each closed by the watchdog with one closing beat and
-       one record, no superframe opened by the held ``sof`` beat, TRACK
-       again 14,276 to 17,412 symbols after each return
-     - 21 s
+     - pass, three stops, each closed by the watchdog with one closing
+       beat and one record, no superframe opened by the held ``sof`` beat,
+       TRACK again 14,276 to 17,412 symbols after each return
+     - 23 s
    * - ``miss_limit_low``
      - 2, 4, 7
      - pass, the first records in TRACK have 35 and 30 header matches and
@@ -519,10 +516,10 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
    * - ``sync_flush``
      - 2, 4, 7
      - pass, the buffer overflows after 16,086 cycles of back-to-back beats
-       at -150 ppm and the context enters BACKOFF, TRACK 5,400 symbols after
-       ``SNR_THRESH`` returns to 0x0A00, two whole superframes with 128
-       header matches
-     - 17 s
+       at -150 ppm and the context enters BACKOFF, TRACK 5,400 symbols
+       after ``SNR_THRESH`` returns to 0x0A00, two whole superframes with
+       128 header matches
+     - 16 s
    * - ``corner_edge_rs8_dgd``
      - 2, 4, 7
      - pass, five whole superframes per context, in TRACK with 128 header
@@ -530,10 +527,9 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
      - 14 s
    * - ``wd_lower``
      - 2, 4, 7
-     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
-       the closing beat and ``irq`` come 3 and 4 cycles after the write
-       that lowers the limit, as 2 and 3 cycles after a count that reaches
-       an unchanged limit, and the pending disable applies
+     - pass, the closing beat and ``irq`` come 3 and 4 cycles after the
+       write that lowers the limit, as 2 and 3 cycles after a count that
+       reaches an unchanged limit, and the pending disable applies
      - 5 s
    * - ``corner_edge_retry_race``
      - 2, 4, 7
@@ -551,11 +547,10 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
      - 7 s
    * - ``cut_tail``
      - 2, 4, 7
-     - fail on the ``osd_ctx`` probe as ``lol_cut``. The port checks pass:
-       both cuts have one flagged record, and the next records, in FOE
-       and in TRACK after a frame lock that moved the end, come 4,600
+     - pass, both cuts have one flagged record, and the next records, in
+       FOE and in TRACK after a frame lock that moved the end, come 4,600
        and 6,292 cycles after the cut superframe's ``sof`` beat
-     - 8 s
+     - 9 s
    * - ``sync_flush_repeat``
      - 2, 4, 7
      - pass, the buffer overflows after 16,986 and 15,288 cycles of
