@@ -174,7 +174,8 @@ below.
      - ``miss_limit`` 1 applied to two tracking contexts, one with
        ``hdr_thresh`` 200 and one with ``SNR_THRESH`` 0x7F00, so each loses
        lock at the next superframe end; no superframe is sent whole after
-       the loss
+       the loss, and the ``sof`` beat that meets the loss opens no
+       superframe, so no LLR beat and no closing beat follow it
    * - ``held_sof``
      - the input of a tracking context stops 2, 5 and 8 beats after a
        ``sof`` beat enters the lane, the watchdog (150 to 350 cycles) closes
@@ -195,6 +196,24 @@ below.
      - ``WATCHDOG`` lowered from 400 to 50 and from 1,000 to 100 below the
        running count; the closing beat and the interrupt come as one cycle
        after a count that reaches the limit, and a pending disable applies
+   * - ``corner_edge_retry_race``
+     - QPSK 3 MHz inside +Rs/8 with the right estimate and the edge flag,
+       the header placed with 14 of its 16 beats in the first miss period
+       of the search; TRACK on the estimate, not Rs/4 from it, and every
+       whole superframe in TRACK with its header and data
+   * - ``miss_limit_offset``
+     - ``miss_limit`` 0 and 1 at +300 MHz with ``SNR_THRESH`` 0x1000, which
+       the superframe that ends first in TRACK misses because it began
+       before the estimate was applied; TRACK is held with no loss of lock
+   * - ``cut_tail``
+     - the watchdog cuts a superframe a quarter and three quarters through,
+       and its rest arrives when the input returns; the cut superframe has
+       one status record and the next record is that of the superframe
+       after it
+   * - ``sync_flush_repeat``
+     - two elastic-buffer overflows while ``SNR_THRESH`` 0x7F00 holds a
+       framed context in SYNC; each enters BACKOFF with ``failures`` one
+       higher and no loss of lock
 
 2.3 Models
 ----------
@@ -274,7 +293,9 @@ The corner cases of the requirements and their tests are listed below.
      - Test
    * - offset at the Rs/8 edge
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
-       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``
+       model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``,
+       ``corner_edge_retry_race`` (header across the end of the first miss
+       period)
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
        ``make test-py`` (``pol_singular`` on the model),
@@ -312,10 +333,15 @@ The corner cases of the requirements and their tests are listed below.
      - ``backoff``, ``iso_sweep_c0`` to ``iso_sweep_c3``
    * - elastic-buffer overflow and a starved lane
      - ``unit-osd_tr`` (phase 3), ``buf_error``, ``sync_flush`` (overflow in
-       SYNC after frame lock)
+       SYNC after frame lock), ``sync_flush_repeat`` (an overflow in every
+       attempt)
    * - loss of lock with a superframe about to open, input lost just after
        a ``sof`` beat
      - ``lol_cut``, ``held_sof``
+   * - the rest of a cut superframe arriving after its closing beat
+     - ``held_sof``, ``cut_tail``
+   * - the first superframe after frame lock begun before the estimate
+     - ``miss_limit_offset``
 
 6 Builds
 ========
@@ -519,10 +545,10 @@ The other new tests are listed below with their outcome.
        streams bit-identical in both runs
      - 33 s
 
-The tests of the rules for whole superframes, the miss limit and the
-watchdog are listed below with their outcome. ``sent_check.py`` also
-checks every whole superframe on the stream dumps, except in
-``wd_lower``.
+The tests of the rules for whole superframes, the miss limit, the
+watchdog, the edge retry and the buffer error in SYNC are listed below
+with their outcome. ``sent_check.py`` also checks every whole superframe
+on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
 
 .. list-table:: Receiver rule tests
    :header-rows: 1
@@ -533,16 +559,17 @@ checks every whole superframe on the stream dumps, except in
      - Run time
    * - ``lol_cut``
      - 2, 4, 7
-     - pass, each context loses lock once and the superframe being sent
-       then ends with a closing beat, four whole superframes each, all in
-       TRACK with a BER of 0 on the sent superframe
-     - 14 s
+     - pass, each context loses lock once at a superframe end, no LLR
+       beat follows that TLAST, the next record (uncut, in FOE) comes
+       2,100 and 2,098 cycles after it, and four whole superframes each
+       are in TRACK with a BER of 0
+     - 11 s
    * - ``held_sof``
      - 2, 4, 7
      - pass, three stops, each closed by the watchdog with one closing
-       beat, no superframe opened by the held ``sof`` beat, TRACK again
-       14,276 to 17,412 symbols after each return
-     - 27 s
+       beat and one record, no superframe opened by the held ``sof`` beat,
+       TRACK again 14,276 to 17,412 symbols after each return
+     - 23 s
    * - ``miss_limit_low``
      - 2, 4, 7
      - pass, the first records in TRACK have 35 and 30 header matches and
@@ -551,10 +578,10 @@ checks every whole superframe on the stream dumps, except in
    * - ``sync_flush``
      - 2, 4, 7
      - pass, the buffer overflows after 16,086 cycles of back-to-back beats
-       at -150 ppm and the context enters CMA, TRACK 5,028 symbols after
-       ``SNR_THRESH`` returns to 0x0A00, two whole superframes with 128
-       header matches
-     - 24 s
+       at -150 ppm and the context enters BACKOFF, TRACK 5,400 symbols
+       after ``SNR_THRESH`` returns to 0x0A00, two whole superframes with
+       128 header matches
+     - 16 s
    * - ``corner_edge_rs8_dgd``
      - 2, 4, 7
      - pass, five whole superframes per context, in TRACK with 128 header
@@ -565,7 +592,33 @@ checks every whole superframe on the stream dumps, except in
      - pass, the closing beat and ``irq`` come 3 and 4 cycles after the
        write that lowers the limit, as 2 and 3 cycles after a count that
        reaches an unchanged limit, and the pending disable applies
+     - 5 s
+   * - ``corner_edge_retry_race``
+     - 2, 4, 7
+     - pass, the estimate 0x0FE01000 (channel 0x0FE047D4) is written
+       during an input pause of 159 cycles and the header placed with 14
+       beats in the first miss period, TRACK 9,800 symbols later on the
+       estimate, three whole superframes with 128 header matches and a
+       BER of 0
+     - 8 s
+   * - ``miss_limit_offset``
+     - 2, 4, 7
+     - pass, the first records in TRACK are unframed at 12.35 and 15.45 dB
+       against ``SNR_THRESH`` 16 dB, four records in TRACK each,
+       ``lol_count`` 0
      - 7 s
+   * - ``cut_tail``
+     - 2, 4, 7
+     - pass, both cuts have one flagged record, and the next records, in
+       FOE and in TRACK after a frame lock that moved the end, come 4,600
+       and 6,292 cycles after the cut superframe's ``sof`` beat
+     - 9 s
+   * - ``sync_flush_repeat``
+     - 2, 4, 7
+     - pass, the buffer overflows after 16,986 and 15,288 cycles of
+       back-to-back beats at -150 ppm, each time into BACKOFF with
+       ``failures`` from 0 to 1 and 1 to 2, ``lol_count`` 0
+     - 15 s
 
 8 Coverage
 ==========
