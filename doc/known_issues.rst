@@ -315,8 +315,10 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        the reference phase moves with it and hides the crossing, so the
        counted rule corrects the slip later without repair.
        ``corner_slip_repair`` (``make test-top``) shows a burst of 89
-       symbols and no repaired correction on subcarrier 0 and a burst of 61
-       symbols on subcarrier 1, the figures its known mark excuses. A pi
+       symbols and no repaired correction on subcarrier 0, and a burst of
+       61 symbols and no correction in superframe 6, which holds 9 of its
+       18 carrier steps, on subcarrier 1, the figures its known marks
+       excuse. A pi
        error whose estimate sits at exactly pi takes an undecided sign.
      - A property of the specified rule (``osd_cpr`` unit document,
        section 8.4). The unit test of ``osd_cpr`` runs at P = 8 only, and

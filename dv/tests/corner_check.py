@@ -104,6 +104,7 @@ def main(argv=None):
             failed = True
 
         # slip corrections at a carrier step
+        bare = 0
         for symbol, angle in cfg.jumps:
             sf = (cfg.start_symbol + symbol) // osd_dumps.SF
             ends = osd_dumps.sf_end_cycles(sc, args.p)
@@ -114,9 +115,13 @@ def main(argv=None):
             slips = sum(b["slips"] for b in hit)
             print(f"CORNER ctx {c}: carrier step of {angle:+.3f} rad in superframe {sf}, "
                   f"{slips} slip corrections reported there")
-            if slips == 0 and c not in known.contexts:
-                print(f"CORNER FAIL ctx {c}: no slip correction for the carrier step")
-            failed |= known.fails(c, slips == 0, f"{slips} slip corrections at the step")
+            if slips == 0:
+                bare += 1
+                if c not in known.contexts:
+                    print(f"CORNER FAIL ctx {c}: no slip correction for the carrier step")
+        if cfg.jumps:
+            failed |= known.fails(c, bare > 0, f"{bare} of {len(cfg.jumps)} carrier steps "
+                                  f"without a slip correction")
     if failed:
         print("CORNER FAILED")
         return 1
