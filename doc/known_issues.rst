@@ -402,19 +402,19 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        slip in three beats told the two timings apart, but is not in the
        suite.
    * - 50
-     - The chained model misses the lone target in 7 of 672 acquisitions
+     - The chained model misses the lone target in 9 of 672 acquisitions
        and the four-at-once target in 4 of 672 on the acquisition cases of
        the default build, every subcarrier alone and all four at once at
        eight enable times (``make study-acq``). Alone, QPSK at 14 dB and a
-       DGD of 0.31 T (``acq_four_qpsk_dgd`` subcarrier 1, three seeds)
-       takes 33,808 to 36,608 symbols, QPSK at T/2 (``dgd_half_psp22``
-       subcarrier 0) 37,552, 16QAM through the singular Jones matrix
-       (``acq_singular`` subcarrier 2) 35,368, and 16QAM at T/2
-       (``dgd_half_psp45`` subcarrier 3) 74,288 after a failed attempt.
+       DGD of 0.31 or 0.40 T (``acq_four_qpsk_dgd`` subcarriers 1 and 2,
+       three seeds) takes 33,808 to 36,608 symbols, QPSK at T/2
+       (``dgd_half_psp22`` subcarrier 0) 37,552, 16QAM through the singular
+       Jones matrix (``acq_singular`` subcarrier 2) 35,368, and 16QAM at
+       T/2 (``dgd_half_psp45`` subcarrier 3) 85,048 after a failed attempt.
        At once, 16QAM through the singular matrix takes 67,080 and 75,144
        symbols and once does not reach TRACK within ten superframes, and
-       16QAM at T/2 takes 69,952. The median is 20,200 symbols alone and
-       33,976 at once.
+       16QAM at T/2 takes 69,952. The median is 20,208 symbols alone and
+       34,008 at once.
      - All but one of these restarted CMA on the other parity,
        orthogonalized the taps, shifted a row or failed an attempt, the
        other left the saddle of the singular matrix late, and most entered
