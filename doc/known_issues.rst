@@ -31,38 +31,33 @@ entry is resolved, so a gap in the numbering is a resolved entry.
    * - 2
      - The fixed-point penalty misses 0.3 dB on
        ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
-       and 50 krad/s after it, rotator off), where subcarrier 0 of the RTL
-       fails two attempts and has no superframe in TRACK to compare,
-       subcarrier 1 is 3.98 dB below the model (mean, 4.40 dB worst) with
-       5 to 111 pilot slip corrections per superframe, and subcarrier 3 is
-       1.06 dB below (mean, 1.96 dB worst), while both receivers lose
-       about 4 dB to the rotation (entry 7), and on
+       and 50 krad/s after it, rotator off). Subcarrier 0 of the RTL fails
+       its attempts and reaches no TRACK in 15 superframes, where the
+       floating-point receiver tracks from superframe 6, subcarrier 1 is
+       4.00 dB below the model (mean, 4.40 dB worst) and subcarrier 3 1.15
+       dB (mean, 2.10 dB worst), the figures its known marks excuse, while
+       both receivers lose about 4 dB to the rotation (entry 7).
+       Subcarrier 2 meets it. Under the register reset of P = 2 and 4 the
+       same case missed by 0.49 and 0.59 dB on subcarriers 0 and 1, with
+       every subcarrier in TRACK. It also misses on
        ``fxp_dgd_half_parity_128`` (entry 6). Every other fixed-point case
        meets it, among them ``corner_dgd_half``, ``fxp_rot50k_after_dgd``,
        ``fxp_rot50k_before_dgd`` and ``fxp_dgd_half_parity`` (``make
        test-top``).
      - On the default-build case the cycle slips of both receivers on the
        unfollowed rotation dominate the output SNR, and the superframes
-       compared depend on where each acquisition attempt ends, which the
-       CMA steps and counts of the register reset move. The penalties on
-       the DGD cases came from the floating-point receiver's configuration
-       (its first sample, settle count and step scaling), which now
-       follows the registers (``make study-fxp``).
+       compared depend on where each acquisition attempt ends. The larger
+       CMA steps and the shorter settle count of the register reset of
+       P = 8 (entry 50) leave subcarrier 0 without a lock on this case.
+       One design attempt at P = 8 has been made.
    * - 3
-     - 16QAM BER at 1e-2 misses 0.5 dB of theory on the default build:
-       ``ber_16qam_full`` is at 0.50, 0.59, 0.45 and 0.48 dB and
-       ``ber_16qam_b_full`` at 0.48, 0.44, 0.42 and 0.49 dB. On the
-       reduced build ``ber_16qam`` (0.40 and 0.35 dB), ``ber_16qam_r1``
-       (0.39 and 0.43 dB) and ``ber_16qam_b`` (0.44 and 0.31 dB) meet it
-       (``make test-top``). The floating-point receiver is at 0.37 to 0.43
-       dB on the default-build samples (``make study-slips``, entry 48).
-     - The test scores every superframe from the entry to TRACK, and on
-       the default build the first superframe in TRACK has more errors
-       than the later ones, because in TRACK the engine makes 128 updates
-       per superframe at P = 8. Slips corrected by the counted rule are not
-       repaired (entry 39), and the RTL slips more often than the
-       floating-point receiver (entry 40). Five design attempts have been
-       made, the last a tie rule of the unwrapper that was not taken
+     - 16QAM BER at 1e-2 meets 0.5 dB of theory with little margin on the
+       default build: ``ber_16qam_full`` is at 0.46, 0.50, 0.43 and 0.47
+       dB and ``ber_16qam_b_full`` at 0.50, 0.45, 0.43 and 0.48 dB (0.499
+       and 0.496 dB before rounding). On the reduced build ``ber_16qam``,
+       ``ber_16qam_r1`` and ``ber_16qam_b`` meet it (``make test-top``).
+     - Slips corrected by the counted rule are not repaired (entry 39),
+       and the RTL slips more often than the floating-point receiver
        (entry 40).
    * - 5
      - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
@@ -318,7 +313,8 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        symbols and no repaired correction on subcarrier 0, and a burst of
        61 symbols and no correction in superframe 6, which holds 9 of its
        18 carrier steps, on subcarrier 1, the figures its known marks
-       excuse. A pi
+       excuse. ``ber_16qam_b_full`` shows a burst of 11 symbols on
+       subcarrier 3, against the limit of 8, also excused. A pi
        error whose estimate sits at exactly pi takes an undecided sign.
      - A property of the specified rule (``osd_cpr`` unit document,
        section 8.4). The unit test of ``osd_cpr`` runs at P = 8 only, and

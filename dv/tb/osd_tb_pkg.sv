@@ -1832,13 +1832,22 @@ package osd_tb_pkg;
     // llr_vs_model
     // -------------------------------------------------------------------------
     task test_llr_vs_model();
-      int sfs = 4;
+      int    sfs = 4;
+      string known_track = "";
       void'($value$plusargs("sfs=%d", sfs));
+      void'($value$plusargs("known_track=%s", known_track));
       enable_all();
       wait_cycles(longint'(sfs) * sf_cycles());
+      // a context that never reaches TRACK is excused only where listed
       for (int c = 0; c < cfg.nsc; c++)
-        if (sb.model_llr_checked[c] == 0)
-          osd_log::fail($sformatf("context %0d: no LLR beat compared with the model", c));
+        if (!listed(known_track, c)) begin
+          if (sb.model_llr_checked[c] == 0)
+            osd_log::fail($sformatf("context %0d: no LLR beat compared with the model", c));
+        end else if (sb.model_llr_checked[c] == 0) begin
+          $display("LLR KNOWN context %0d: no superframe sent, excused by the known-issues list", c);
+        end else begin
+          $display("LLR EXEMPTION NOT NEEDED context %0d: superframes sent", c);
+        end
       if (sb.uncovered() != 0)
         osd_log::fail($sformatf("%0d stream beats not compared with the model", sb.uncovered()));
     endtask

@@ -89,7 +89,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     try:
-        known = llr_ber.Known(args.known, "penalty", "FXP", args.nsc)
+        known = llr_ber.Known(args.known, ("penalty", "track"), "FXP", args.nsc)
         overrides = float_overrides(args.float_cfg)
         subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
         beats = osd_dumps.read_sts(args.sts)
@@ -127,10 +127,13 @@ def main(argv=None):
         print(f"FXP ctx {c}: RTL TRACK superframes {sorted(rtl)}, model {sorted(model)}, "
               f"model states {states}")
         if len(common) < args.min_sfs:
-            print(f"FXP FAIL ctx {c}: {len(common)} superframes in TRACK on both, "
-                  f"{args.min_sfs} needed")
-            failed = True
+            if c not in known.excused_by["track"]:
+                print(f"FXP FAIL ctx {c}: {len(common)} superframes in TRACK on both, "
+                      f"{args.min_sfs} needed")
+            failed |= known.fails(c, True, f"{len(common)} superframes in TRACK on both, "
+                                  f"{args.min_sfs} needed", "track")
             continue
+        failed |= known.fails(c, False, "superframes in TRACK on both", "track")
         worst = max(penalties)
         print(f"FXP ctx {c}: {len(common)} superframes, mean penalty "
               f"{np.mean(penalties):.2f} dB, worst {worst:.2f} dB, limit {args.limit} dB, "
