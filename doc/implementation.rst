@@ -63,9 +63,7 @@ longer sees the whole insertion delay of the receiving flop as hold demand.
 The minimum input delay is the fastest clock-to-output of the sequential
 cells at BC (32.2 ps for ``DFFHQNx1``), and the minimum output delay returns
 the hold uncertainty that the receiving side counts. The layout results of
-section 9 were made with the former constraints (ideal clock, minimum input
-delay 50, minimum output delay -50) and have not been repeated. There is no
-timing exception. Before placement the reset net is unbuffered,
+section 9 were made with these constraints. There is no timing exception. Before placement the reset net is unbuffered,
 so recovery and removal checks are switched off in the synthesis report and
 are left to the layout run. Hold is reported with ideal clocks and is fixed
 in layout.
@@ -711,13 +709,13 @@ by ``make unit-osd_ram_1r1w``.
 
 Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>``
 on two or three cores under a limit on virtual memory (``PNR_MEMORY``, 14 GB
-by default, 7 GB in the earlier runs), and read with
-``scripts/pnr_report.py``. Cells are the placed standard cells without
-fill and tap cells, area is their area in square micrometres, and a net
-counts as routed when it has wires. Slack is the worst over every
-endpoint after extraction, in picoseconds. Run time is the sum of the
-flow's steps and memory the peak of any one step. The results are listed
-below.
+by default), from the RTL of this revision and the constraints of section
+2, and read with ``scripts/pnr_report.py``. Cells are the placed standard
+cells without fill and tap cells, area is their area in square
+micrometres, and a net counts as routed when it has wires. Slack is the
+worst over every endpoint after extraction, in picoseconds. Run time is
+the sum of the flow's steps and memory the peak of any one step. The
+results are listed below.
 
 .. list-table:: Layout results at 2,500 ps
    :header-rows: 1
@@ -733,43 +731,43 @@ below.
      - Hold BC
      - Run time, peak memory
    * - ``osd_ctx``
-     - 4,089
-     - 475
-     - 4,661 of 4,661
+     - 4,414
+     - 499
+     - 4,994 of 4,994
      - 0
-     - +882.5
-     - +39.8
-     - +1,195.9
-     - +6.6
-     - 30.9 min, 4,339 MB
+     - +916.4
+     - +55.9
+     - +1,208.3
+     - +7.5
+     - 11.1 min, 1,899 MB
    * - ``osd_demap``
-     - 42,032
-     - 5,170
-     - 42,883 of 42,883
+     - 42,382
+     - 5,196
+     - 43,260 of 43,260
      - 0
-     - +38.2
-     - +64.6
-     - +1,071.5
-     - +5.6
-     - 173.5 min, 11,421 MB
+     - +22.3
+     - +63.1
+     - +1,070.6
+     - +4.5
+     - 65.4 min, 11,483 MB
    * - ``osd_regs``
-     - 4,775
-     - 579
-     - 5,518 of 5,518
+     - 5,221
+     - 638
+     - 6,035 of 6,035
      - 0
-     - +699.6
-     - +42.5
-     - +1,096.1
-     - +6.6
-     - 26.2 min, 2,429 MB
+     - +677.3
+     - +74.1
+     - +1,074.3
+     - +6.4
+     - 12.1 min, 2,622 MB
 
-The three pieces meet every goal. ``osd_demap`` was laid out from the tree
-of ``11c53ce`` with the former port constraints, and its detailed routing
-needed a limit of 14 GB (``PNR_MEMORY=14000000000``, three cores), where it
-peaked at 11.4 GB and ended with no violation after five iterations. Hold
-buffers are a large share of the cells: 1,119 in ``osd_ctx`` (2,827 cells
-after synthesis), 1,039 in ``osd_regs`` (3,361 cells after synthesis) and
-5,884 in ``osd_demap`` (30,968 cells after synthesis).
+The three pieces meet every goal. ``osd_demap`` needed the limit of
+14 GB on three cores and peaked at 11.5 GB in detailed routing. Hold
+buffers are a large share of the cells: 1,407 in ``osd_ctx``, 1,213 in
+``osd_regs`` (3,611 cells after synthesis) and 6,294 in ``osd_demap``.
+Under the former port constraints the same pieces took 1,119, 1,039 and
+5,884, so the virtual clock did not lower the count. The rise was not
+analysed.
 
 7.4 Pieces not laid out
 -----------------------

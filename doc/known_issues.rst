@@ -245,26 +245,25 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        targets (``make test-py``).
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
-       goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` (42,032 cells
-       placed, every net routed, no DRC violation, hold +5.6 ps at BC).
-       ``osd_tr_interp`` (61,177 cells) ran out of the run's 7 GB limit at
-       10 % of its first routing iteration, and ``osd_mimo``, ``osd_tr``,
+       goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` of this
+       revision (42,382 cells placed in ``osd_demap``, every net routed, no
+       DRC violation, hold +4.5 ps at BC). ``osd_tr_interp`` (61,177 cells)
+       ran out of the run's 7 GB limit at 10 % of its first routing
+       iteration in an earlier revision, and ``osd_mimo``, ``osd_tr``,
        ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
        (implementation document, section 9).
-     - Memory and run time. ``osd_demap`` routed only with a 14 GB limit
-       (11.4 GB peak) after two attempts under 7 GB, one
-       ``osd_mimo_slice`` alone is 44,555 cells at this size, and the
-       register files of ``osd_upd`` and ``osd_acq`` have not been placed
-       in a layout.
+     - Memory and run time. ``osd_demap`` routes only with a 14 GB limit
+       (11.5 GB peak), one ``osd_mimo_slice`` alone is 44,555 cells at
+       this size, and the register files of ``osd_upd`` and ``osd_acq``
+       have not been placed in a layout.
    * - 34
      - Hold repair adds about a third more cells to each laid-out piece
-       (1,119 buffers in ``osd_ctx``, 1,039 in ``osd_regs``, 5,884 in
-       ``osd_demap`` at clock tree synthesis).
-     - The 50 ps hold uncertainty, and minimum input delays that did not
-       include the clock latency of the neighbouring unit. The constraints
-       now time ports against a virtual clock with that latency
-       (implementation document, section 2), but no layout has been run
-       with them.
+       (1,407 buffers in ``osd_ctx``, 1,213 in ``osd_regs``, 6,294 in
+       ``osd_demap`` at clock tree synthesis), more than under the former
+       port constraints (1,119, 1,039 and 5,884).
+     - The 50 ps hold uncertainty. Timing the ports against a virtual
+       clock with the neighbour's latency (implementation document,
+       section 2) did not lower the count, and the rise was not analysed.
    * - 35
      - No top-level test and no reset check from X has run on a netlist of
        the whole block. ``make gl-netlist`` writes the generic netlist of
