@@ -212,18 +212,18 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        one sweep build runs in ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
-       met on every case of its matrix. On the RTL all 12 lone
-       acquisitions reach TRACK within 32,768 symbols (14,284 to 29,248,
-       ``acq_dgd_*``, ``make test-top``) and every case holds frame lock
-       for eight superframes or more (``dgd_half_psp*``, ``make
+       met on 11 of the 12 lone acquisitions of its matrix on the RTL
+       (14,284 to 25,952 symbols, ``acq_dgd_*``, ``make test-top``), and
+       ``acq_dgd_psp22_c1`` takes 33,564 (entry 51). Every case holds frame
+       lock for eight superframes or more (``dgd_half_psp*``, ``make
        test-top``, and ``dgd_half_psp*_b``, ``make test-dgd``). On the
        floating-point model all 12 pass (``test_osd_dgd_matrix.py``,
        outside CI).
-     - Kept as a record, because ``acq_dgd_psp22_c1`` passes only since
-       this revision (25,376 symbols, was 52,404) and its cause was not
-       pinned down: the row shift now takes its direction from the held
-       centroid, but both rows sat on the centre tap when the headers were
-       found one symbol apart.
+     - ``acq_dgd_psp22_c1`` has passed and missed across revisions (52,404,
+       25,376 and now 33,564 symbols), and its cause was not pinned down:
+       the row shift takes its direction from the held centroid, but both
+       rows sat on the centre tap when the headers were found one symbol
+       apart.
    * - 31
      - The determinant threshold of the timing detector does not separate
        noise windows from signal windows at 256 symbols: the median of the
