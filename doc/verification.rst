@@ -658,6 +658,6 @@ watch context 0, which stands for every context. They are listed below.
      - a soft reset, an LLR beat with TLAST, a status beat, an APB error,
        ``irq``
 
-The totals of the last run are 91.8% of lines and 94.5% of branches, with
+The totals of the last run are 91.5% of lines and 94.8% of branches, with
 33 of 33 cover points hit (``make coverage``).
 
