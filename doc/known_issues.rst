@@ -197,19 +197,18 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 37 min 12 s on eight cores in this revision's run on a
+     - CI took 34 min 24 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
-       143 minutes of CPU time. It was not timed on two cores: a two-core
-       run of the revision before this one was stopped when another
-       build's memory use killed one of its compilations. Estimated from
-       the CPU time, a two-core run takes about 75 to 85 minutes, within
-       the limit of 120 minutes, but CI does not meet its aim of half an
+       144 minutes of CPU time, while a layout job shared the machine. The
+       two-core run (``taskset -c 0,1``) had not finished when this entry
+       was written, and from the CPU time it takes about 80 to 90 minutes,
+       within the limit of 120 minutes. CI does not meet its aim of half an
        hour on eight cores.
-     - Compilation is most of the time. This revision added three
-       reduced-build top-level tests. The earlier cuts still hold: the
-       slow-path files are compiled unoptimized, builds and tests share
-       one pool of job tokens, the equivalence proofs run outside CI and
-       one sweep build runs in ``make test-sweep``.
+     - Compilation is most of the time. This revision added eight
+       default-build and ten reduced-build top-level tests. The earlier cuts
+       still hold: the slow-path files are compiled unoptimized, builds and
+       tests share one pool of job tokens, the equivalence proofs run
+       outside CI and one sweep build runs in ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
        met on 11 of the 12 lone acquisitions of its matrix on the RTL
