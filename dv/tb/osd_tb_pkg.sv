@@ -3017,6 +3017,24 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sync_flush: an elastic-buffer error in SYNC after frame lock
     // -------------------------------------------------------------------------
+    // Back-to-back beats on lane c until its buffer error, a move out of
+    // SYNC with frame lock, or 16 superframes. INT_STATUS is read once more
+    // after the move, which can be the error itself.
+    task flood_until_error(int c, output bit [31:0] status, output longint unsigned start);
+      longint unsigned limit;
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      drv.dense[c] = 1'b1;
+      start = vif.cycle;
+      limit = vif.cycle + 16 * sf_cycles();
+      do begin
+        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), status);
+        if (status[3]) break;
+        sample_state(c);
+      end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
+      drv.dense[c] = 1'b0;
+      if (!status[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), status);
+    endtask
+
     // SNR_THRESH 0x7F00 holds the context in SYNC after frame lock. From
     // the case's first clock step the beats come back to back until the
     // buffer overflows, and after the second step the threshold returns
@@ -3058,19 +3076,7 @@ package osd_tb_pkg;
       end
 
       // back-to-back beats until the buffer error
-      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
-      drv.dense[c] = 1'b1;
-      start = vif.cycle;
-      limit = vif.cycle + 16 * sf_cycles();
-      do begin
-        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
-        if (v[3]) break;
-        sample_state(c);
-      end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
-      drv.dense[c] = 1'b0;
-
-      // a move out of SYNC can be the error itself
-      if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      flood_until_error(c, v, start);
       if (!v[3]) begin
         osd_log::fail($sformatf("sync_flush: no buffer error while in SYNC with frame lock (%s, framed %0d) after %0d cycles of back-to-back beats",
                                 seen_state[c].name(), seen_framed[c], vif.cycle - start));
@@ -3421,17 +3427,7 @@ package osd_tb_pkg;
         read_counts(c, lock_before, lol_before, attempts_before, failures_before);
 
         // back-to-back beats until the buffer error
-        apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
-        drv.dense[c] = 1'b1;
-        start = vif.cycle;
-        limit = vif.cycle + 16 * sf_cycles();
-        do begin
-          apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
-          if (v[3]) break;
-          sample_state(c);
-        end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
-        drv.dense[c] = 1'b0;
-        if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        flood_until_error(c, v, start);
         sample_state(c);
         read_counts(c, lock_count, lol_count, attempts, failures);
         $display("SYNC_FLUSH_REPEAT context %0d: buffer error %0d after %0d cycles of back-to-back beats, then %s, attempts %0d to %0d, failures %0d to %0d, lol_count %0d",
