@@ -2681,6 +2681,22 @@ package osd_tb_pkg;
       sb.sent_matches[c] = threshold;
     endtask
 
+    // enable contexts 0 and 1 and wait for both to reach TRACK
+    task track_both(string test, output bit tracking);
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      tracking = 1'b1;
+      enable_set(both, start_beats);
+      wait_track(both, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < 2; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("%s: context %0d not in TRACK within 65536 symbols", test, c));
+          tracking = 1'b0;
+          return;
+        end
+    endtask
+
     // a status record of context c since the last call
     longint unsigned record_seen[4];
 
@@ -2792,21 +2808,14 @@ package osd_tb_pkg;
     endtask
 
     task test_lol_cut();
-      bit        [3:0] both = 4'b0011;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
       int              lc[4], lol[4], att[4], fail[4];
       longint unsigned limit;
+      bit              tracking;
       if (cfg.nsc < 2) $fatal(1, "lol_cut: needs two contexts");
       watch_sent(0, 0);
       watch_sent(1);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("lol_cut: context %0d not in TRACK within 65536 symbols", c));
-          return;
-        end
+      track_both("lol_cut", tracking);
+      if (!tracking) return;
       limit = vif.cycle + 4 * sf_cycles();
       while ((sb.sent_whole[0] < 2 || sb.sent_whole[1] < 2) && vif.cycle < limit)
         @(negedge vif.clk);
@@ -3208,20 +3217,15 @@ package osd_tb_pkg;
     endtask
 
     task test_wd_lower();
-      bit        [3:0] both = 4'b0011;
       longint unsigned start_beats[4];
       longint          symbols[4];
       longint unsigned last;
       longint          close_at, irq_at;
+      bit              tracking;
       if (cfg.nsc < 2) $fatal(1, "wd_lower: needs two contexts");
       apb.write(osd_regmap::WATCHDOG, 400);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("wd_lower: context %0d not in TRACK", c));
-          return;
-        end
+      track_both("wd_lower", tracking);
+      if (!tracking) return;
 
       // an unchanged limit of 400 on context 1: the count reaches it at the
       // end of the 400th cycle without a beat
@@ -3500,21 +3504,14 @@ package osd_tb_pkg;
     endtask
 
     task test_cut_tail();
-      bit        [3:0] both = 4'b0011;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
-      int              watchdog = 300;
+      int watchdog = 300;
+      bit tracking;
       if (cfg.nsc < 2) $fatal(1, "cut_tail: needs two contexts");
       apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
       watch_sent(0);
       watch_sent(1);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("cut_tail: context %0d not in TRACK within 65536 symbols", c));
-          return;
-        end
+      track_both("cut_tail", tracking);
+      if (!tracking) return;
       wait_cycles(2 * sf_cycles());
       fork
         cut_tail_trial(0, 2, watchdog, 100);
