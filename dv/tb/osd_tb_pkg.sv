@@ -2697,6 +2697,16 @@ package osd_tb_pkg;
         end
     endtask
 
+    // whole superframes sent by context c after a wait
+    task sent_after(string test, int c, int wait_sfs, int least);
+      wait_cycles(longint'(wait_sfs) * sf_cycles());
+      $display("%s context %0d: %0d whole superframes, %0d cut", test.toupper(), c,
+               sb.sent_whole[c], sb.cut_sfs[c]);
+      if (sb.sent_whole[c] < least)
+        osd_log::fail($sformatf("%s: context %0d sent %0d whole superframes", test, c,
+                                sb.sent_whole[c]));
+    endtask
+
     // a status record of context c since the last call
     longint unsigned record_seen[4];
 
@@ -3107,12 +3117,7 @@ package osd_tb_pkg;
         return;
       end
       $display("SYNC_FLUSH context %0d: TRACK %0d symbols after SNR_THRESH 0x0A00", c, symbols[c]);
-      wait_cycles(3 * sf_cycles());
-      $display("SYNC_FLUSH context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
-               sb.cut_sfs[c]);
-      if (sb.sent_whole[c] < 2)
-        osd_log::fail($sformatf("sync_flush: context %0d sent %0d whole superframes", c,
-                                sb.sent_whole[c]));
+      sent_after("sync_flush", c, 3, 2);
     endtask
 
     // -------------------------------------------------------------------------
@@ -3389,12 +3394,7 @@ package osd_tb_pkg;
           true_word - longint'($signed(word)) > (1 << 26))
         osd_log::fail($sformatf("edge_race: context %0d in TRACK on word 0x%08h, estimate 0x%08h",
                                 c, word, 32'(estimate)));
-      wait_cycles(4 * sf_cycles());
-      $display("EDGE_RACE context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
-               sb.cut_sfs[c]);
-      if (sb.sent_whole[c] < 3)
-        osd_log::fail($sformatf("edge_race: context %0d sent %0d whole superframes", c,
-                                sb.sent_whole[c]));
+      sent_after("edge_race", c, 4, 3);
     endtask
 
     // -------------------------------------------------------------------------
