@@ -86,7 +86,7 @@ def main(argv=None):
 
         # bits of every whole superframe
         placed = []
-        for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
+        for values, mask, mod16, cycle, _ in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
             best = llr_ber.place(got, mask, frame, mod16, zero_half=True)

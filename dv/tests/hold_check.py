@@ -102,7 +102,7 @@ def main(argv=None):
 
         # whole LLR superframes after TRACK, placed on consecutive sent superframes
         held = []
-        for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
+        for values, mask, mod16, cycle, _ in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
             best = llr_ber.place(got, mask, frame, mod16, zero_half=True)

@@ -97,7 +97,8 @@ class Known:
 
 
 def superframes(head, llr, c, p):
-    """Whole superframes of one context as (LLRs (8192, 2, 4), payload mask, mod16)."""
+    """Whole superframes of one context as (LLRs (8192, 2, 4), payload mask, mod16, sof
+    cycle, TLAST cycle)."""
     rows = np.nonzero(head[:, 1] == c)[0]
     out = []
     start = None
@@ -110,7 +111,7 @@ def superframes(head, llr, c, p):
             if not cut and span.size == osd_dumps.SF // p:
                 values = llr[span].reshape(-1, 2, 4)
                 mask = ((head[span, 5][:, None] >> np.arange(p)) & 1).reshape(-1).astype(bool)
-                out.append((values, mask, bool(head[start, 4]), int(head[start, 0])))
+                out.append((values, mask, bool(head[start, 4]), int(head[start, 0]), int(cycle)))
             start = None
     return out
 
@@ -181,7 +182,7 @@ def main(argv=None):
         bits = 0
         zeros = 0
         placed = []
-        for values, mask, mod16, cycle in superframes(head, llr, c, args.p):
+        for values, mask, mod16, cycle, _ in superframes(head, llr, c, args.p):
             if mod16 != (mod == "16qam"):
                 print(f"BER ERROR ctx {c}: superframe at cycle {cycle} has mod16 {int(mod16)}")
                 failed = True

@@ -20,32 +20,11 @@ BER of 0.25 or more. Every context with a status record must send at least
 import bisect
 import sys
 
-import numpy as np
-
 import llr_ber
 import osd_dumps
 from osd_dumps import DumpError
 
 SF_BER_LIMIT = 0.05
-
-
-def whole_superframes(head, llr, c, p):
-    """(LLRs, payload mask, mod16, sof cycle, TLAST cycle) of every whole superframe."""
-    rows = np.nonzero(head[:, 1] == c)[0]
-    out = []
-    start = None
-    for r in rows:
-        cycle, _, cut, sof, mod16, payload, tlast = head[r]
-        if sof:
-            start = r
-        if tlast and start is not None:
-            span = rows[(rows >= start) & (rows <= r)]
-            if not cut and span.size == osd_dumps.SF // p:
-                values = llr[span].reshape(-1, 2, 4)
-                mask = ((head[span, 5][:, None] >> np.arange(p)) & 1).reshape(-1).astype(bool)
-                out.append((values, mask, bool(head[start, 4]), int(head[start, 0]), int(cycle)))
-            start = None
-    return out
 
 
 def main(argv=None):
@@ -69,7 +48,7 @@ def main(argv=None):
         if not records:
             print(f"SENT ctx {c}: no status record, context not enabled")
             continue
-        sent = whole_superframes(head, llr, c, args.p)
+        sent = llr_ber.superframes(head, llr, c, args.p)
         good = 0
         for values, mask, mod16, sof_cycle, last_cycle in sent:
             at = bisect.bisect_left(cycles, last_cycle + 1)

@@ -74,7 +74,7 @@ def main(argv=None):
         repaired = sum((b["err_flags"] >> REPAIRED_SHIFT) & REPAIRED_MASK for b in mine)
         placed = []
         worst = [(0, None), (0, None)]
-        for values, mask, mod16, cycle in llr_ber.superframes(head, llr, c, args.p):
+        for values, mask, mod16, cycle, _ in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
             best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
