@@ -32,9 +32,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     try:
-        subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
-        beats = osd_dumps.read_sts(args.sts)
-        head, llr = osd_dumps.read_llr(args.llr, args.p)
+        subcarriers, beats, head, llr = osd_dumps.load_all(args)
     except DumpError as exc:
         print(f"SENT ERROR {exc}")
         return 2
