@@ -722,6 +722,22 @@ module tb_osd_demap_bench #(
     if (cyc >= MAXC - 20) $fatal(1, "tb_osd_demap: model arrays exhausted");
   endtask
 
+  // A tracked and framed beat in TRACK with no clear, CMA entry, window
+  // start or buffer error, driven after the falling edge
+  task automatic track_beat();
+    ctl.state         = LOCK_TRACK;
+    ctl.clear         = 1'b0;
+    ctl.cma_entry     = 1'b0;
+    ctl.clear_pending = 1'b0;
+    ctl.snr_win_start = 1'b0;
+    buf_error         = 1'b0;
+    sf_track          = 1'b1;
+    sf_framed         = 1'b1;
+    drive_beat(1'b1, 40);
+    #1;
+    cycle_end();
+  endtask
+
   int n_off;
 
   initial begin
@@ -859,15 +875,7 @@ module tb_osd_demap_bench #(
       pend_once = (variant == 4);
       while (!(llr_open && beat_idx == BEATS - 4)) begin
         @(negedge clk);
-        ctl.clear         = 1'b0;
-        ctl.clear_pending = 1'b0;
-        ctl.snr_win_start = 1'b0;
-        buf_error         = 1'b0;
-        sf_track          = 1'b1;
-        sf_framed         = 1'b1;
-        drive_beat(1'b1, 40);
-        #1;
-        cycle_end();
+        track_beat();
       end
       cut_before    = n_cut;
       status_before = n_status;
@@ -919,16 +927,7 @@ module tb_osd_demap_bench #(
       int records;
       while (!(llr_open && beat_idx == ((variant == 0) ? BEATS / 2 : 7))) begin
         @(negedge clk);
-        ctl.state         = LOCK_TRACK;
-        ctl.clear         = 1'b0;
-        ctl.clear_pending = 1'b0;
-        ctl.snr_win_start = 1'b0;
-        buf_error         = 1'b0;
-        sf_track          = 1'b1;
-        sf_framed         = 1'b1;
-        drive_beat(1'b1, 40);
-        #1;
-        cycle_end();
+        track_beat();
       end
       cuts        = 0;
       cut_at      = -1;
@@ -970,16 +969,7 @@ module tb_osd_demap_bench #(
       int cuts;
       while (!(cyc >= 7 && arr[cyc-7].valid && arr[cyc-7].sof && !arr[cyc-7].dropped)) begin
         @(negedge clk);
-        ctl.state         = LOCK_TRACK;
-        ctl.clear         = 1'b0;
-        ctl.cma_entry     = 1'b0;
-        ctl.clear_pending = 1'b0;
-        ctl.snr_win_start = 1'b0;
-        sf_track          = 1'b1;
-        sf_framed         = 1'b1;
-        drive_beat(1'b1, 40);
-        #1;
-        cycle_end();
+        track_beat();
       end
       sof_before = n_sof_sent;
       cuts       = 0;
@@ -1012,17 +1002,9 @@ module tb_osd_demap_bench #(
       bit got_low;
       while (beat_idx != BEATS - 12) begin
         @(negedge clk);
-        ctl.state          = LOCK_TRACK;
         ctx_cfg.hdr_thresh = 8'd200;
         ctx_cfg.snr_thresh = 16'h7F00;
-        ctl.clear         = 1'b0;
-        ctl.clear_pending = 1'b0;
-        ctl.snr_win_start = 1'b0;
-        sf_track          = 1'b1;
-        sf_framed         = 1'b1;
-        drive_beat(1'b1, 40);
-        #1;
-        cycle_end();
+        track_beat();
       end
       got = 0;
       unframed_at = (variant == 0) ? 0 : (variant == 1) ? BEATS / 3 : -1;
