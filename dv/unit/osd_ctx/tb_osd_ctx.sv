@@ -1302,6 +1302,18 @@ module tb_osd_ctx_lock_bench
     end
   endtask
 
+  // A buffer error beside whatever else is injected: BACKOFF with one more
+  // failure and no loss of lock
+  task automatic buf_error_fails(string what);
+    osd_ctx_cnt_t prev;
+    prev          = cnt;
+    inj_buf_error = 1'b1;
+    step();
+    step();
+    expect_state(LOCK_BACKOFF, 1'b0, what);
+    expect_counts(prev, 0, 0, 1, what);
+  endtask
+
   // In SYNC with frame lock held and the SNR window running
   task automatic to_window(int lock_at);
     restart(4, lock_at);
@@ -1311,7 +1323,6 @@ module tb_osd_ctx_lock_bench
   endtask
 
   initial begin
-    osd_ctx_cnt_t prev;
     done   = 1'b0;
     errors = 0;
     cyc    = 0;
@@ -1344,33 +1355,18 @@ module tb_osd_ctx_lock_bench
 
     // Buffer error in SYNC after frame lock: a failed attempt, no loss of lock counted
     to_window(40);
-    prev          = cnt;
-    inj_buf_error = 1'b1;
-    step();
-    step();
-    expect_state(LOCK_BACKOFF, 1'b0, "buffer error in SYNC");
-    expect_counts(prev, 0, 0, 1, "buffer error in SYNC");
+    buf_error_fails("buffer error in SYNC");
 
     // beside a passing SNR window the buffer error wins
     to_window(40);
-    prev          = cnt;
-    inj_buf_error = 1'b1;
-    inj_win       = 1'b1;
-    step();
-    step();
-    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside a window pass");
-    expect_counts(prev, 0, 0, 1, "buffer error beside a window pass");
+    inj_win = 1'b1;
+    buf_error_fails("buffer error beside a window pass");
 
     // an expiry in the same cycle is one failure
     to_window(40);
     while (!((cyc % (ROUND_SLOTS * CFG.slot_cycles)) == 0)) step();
-    prev               = cnt;
     glb_cfg.acq_window = 16'd1;
-    inj_buf_error      = 1'b1;
-    step();
-    step();
-    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside an expiry");
-    expect_counts(prev, 0, 0, 1, "buffer error beside an expiry");
+    buf_error_fails("buffer error beside an expiry");
 
     // a second header miss before frame lock, beside a buffer error, is one failure
     restart(4, BEATS + 10);
@@ -1379,13 +1375,8 @@ module tb_osd_ctx_lock_bench
     step();
     step();
     expect_state(LOCK_SYNC, 1'b0, "first header miss");
-    prev          = cnt;
-    inj_miss      = 1'b1;
-    inj_buf_error = 1'b1;
-    step();
-    step();
-    expect_state(LOCK_BACKOFF, 1'b0, "buffer error beside a header miss failure");
-    expect_counts(prev, 0, 0, 1, "buffer error beside a header miss failure");
+    inj_miss = 1'b1;
+    buf_error_fails("buffer error beside a header miss failure");
 
     // Repeated buffer errors in SYNC back off for longer each time
     restart(4, BEATS + 10);
