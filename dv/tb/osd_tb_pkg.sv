@@ -2697,6 +2697,17 @@ package osd_tb_pkg;
         end
     endtask
 
+    // context c alone to TRACK from its next beat, -1 symbols if not
+    task track_again(int c, string test, output longint symbols);
+      longint unsigned start_beats[4];
+      longint          to_track[4];
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, to_track);
+      symbols = to_track[c];
+      if (symbols < 0)
+        osd_log::fail($sformatf("%s: context %0d not in TRACK within 65536 symbols", test, c));
+    endtask
+
     // whole superframes sent by context c after a wait
     task sent_after(string test, int c, int wait_sfs, int least);
       wait_cycles(longint'(wait_sfs) * sf_cycles());
@@ -2888,8 +2899,7 @@ package osd_tb_pkg;
       longint unsigned stop_beat;
       longint unsigned limit;
       longint unsigned cut_before;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      longint          symbols;
       osd_log::note($sformatf("held_sof: stop %0d beats after sof, WATCHDOG %0d, back after %0d cycles",
                               after, watchdog, back));
       apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
@@ -2925,12 +2935,8 @@ package osd_tb_pkg;
       drv.mute[c] = 1'b0;
 
       // TRACK again and one whole superframe after it
-      start_beats[c] = drv.beats[c];
-      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
-      if (symbols[c] < 0) begin
-        osd_log::fail($sformatf("held_sof: context %0d not in TRACK again", c));
-        return;
-      end
+      track_again(c, "held_sof", symbols);
+      if (symbols < 0) return;
       begin
         longint unsigned whole = sb.sent_whole[c];
         limit = vif.cycle + 3 * sf_cycles();
@@ -3110,12 +3116,8 @@ package osd_tb_pkg;
       wait_free(c);
       apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00);
       apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
-      start_beats[c] = drv.beats[c];
-      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
-      if (symbols[c] < 0) begin
-        osd_log::fail($sformatf("sync_flush: context %0d not in TRACK", c));
-        return;
-      end
+      track_again(c, "sync_flush", symbols[c]);
+      if (symbols[c] < 0) return;
       $display("SYNC_FLUSH context %0d: TRACK %0d symbols after SNR_THRESH 0x0A00", c, symbols[c]);
       sent_after("sync_flush", c, 3, 2);
     endtask
@@ -3222,8 +3224,7 @@ package osd_tb_pkg;
     endtask
 
     task test_wd_lower();
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      longint          symbols;
       longint unsigned last;
       longint          close_at, irq_at;
       bit              tracking;
@@ -3256,12 +3257,8 @@ package osd_tb_pkg;
       wd_lowered(0, 400, 50, 80, 1'b1);
 
       // 1,000 to 100 after 300 cycles on context 1, tracking again
-      start_beats[1] = drv.beats[1];
-      wait_track(4'b0010, '0, start_beats, 65536, symbols);
-      if (symbols[1] < 0) begin
-        osd_log::fail("wd_lower: context 1 not in TRACK again");
-        return;
-      end
+      track_again(1, "wd_lower", symbols);
+      if (symbols < 0) return;
       wd_lowered(1, 1000, 100, 300, 1'b0);
     endtask
 
