@@ -2681,6 +2681,43 @@ package osd_tb_pkg;
       sb.sent_matches[c] = threshold;
     endtask
 
+    // enable contexts 0 and 1 and wait for both to reach TRACK
+    task track_both(string test, output bit tracking);
+      bit        [3:0] both = 4'b0011;
+      longint unsigned start_beats[4];
+      longint          symbols[4];
+      tracking = 1'b1;
+      enable_set(both, start_beats);
+      wait_track(both, '0, start_beats, 65536, symbols);
+      for (int c = 0; c < 2; c++)
+        if (symbols[c] < 0) begin
+          osd_log::fail($sformatf("%s: context %0d not in TRACK within 65536 symbols", test, c));
+          tracking = 1'b0;
+          return;
+        end
+    endtask
+
+    // context c alone to TRACK from its next beat, -1 symbols if not
+    task track_again(int c, string test, output longint symbols);
+      longint unsigned start_beats[4];
+      longint          to_track[4];
+      start_beats[c] = drv.beats[c];
+      wait_track(4'(1 << c), '0, start_beats, 65536, to_track);
+      symbols = to_track[c];
+      if (symbols < 0)
+        osd_log::fail($sformatf("%s: context %0d not in TRACK within 65536 symbols", test, c));
+    endtask
+
+    // whole superframes sent by context c after a wait
+    task sent_after(string test, int c, int wait_sfs, int least);
+      wait_cycles(longint'(wait_sfs) * sf_cycles());
+      $display("%s context %0d: %0d whole superframes, %0d cut", test.toupper(), c,
+               sb.sent_whole[c], sb.cut_sfs[c]);
+      if (sb.sent_whole[c] < least)
+        osd_log::fail($sformatf("%s: context %0d sent %0d whole superframes", test, c,
+                                sb.sent_whole[c]));
+    endtask
+
     // a status record of context c since the last call
     longint unsigned record_seen[4];
 
@@ -2792,21 +2829,14 @@ package osd_tb_pkg;
     endtask
 
     task test_lol_cut();
-      bit        [3:0] both = 4'b0011;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
       int              lc[4], lol[4], att[4], fail[4];
       longint unsigned limit;
+      bit              tracking;
       if (cfg.nsc < 2) $fatal(1, "lol_cut: needs two contexts");
       watch_sent(0, 0);
       watch_sent(1);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("lol_cut: context %0d not in TRACK within 65536 symbols", c));
-          return;
-        end
+      track_both("lol_cut", tracking);
+      if (!tracking) return;
       limit = vif.cycle + 4 * sf_cycles();
       while ((sb.sent_whole[0] < 2 || sb.sent_whole[1] < 2) && vif.cycle < limit)
         @(negedge vif.clk);
@@ -2869,8 +2899,7 @@ package osd_tb_pkg;
       longint unsigned stop_beat;
       longint unsigned limit;
       longint unsigned cut_before;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      longint          symbols;
       osd_log::note($sformatf("held_sof: stop %0d beats after sof, WATCHDOG %0d, back after %0d cycles",
                               after, watchdog, back));
       apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
@@ -2906,12 +2935,8 @@ package osd_tb_pkg;
       drv.mute[c] = 1'b0;
 
       // TRACK again and one whole superframe after it
-      start_beats[c] = drv.beats[c];
-      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
-      if (symbols[c] < 0) begin
-        osd_log::fail($sformatf("held_sof: context %0d not in TRACK again", c));
-        return;
-      end
+      track_again(c, "held_sof", symbols);
+      if (symbols < 0) return;
       begin
         longint unsigned whole = sb.sent_whole[c];
         limit = vif.cycle + 3 * sf_cycles();
@@ -3017,6 +3042,24 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sync_flush: an elastic-buffer error in SYNC after frame lock
     // -------------------------------------------------------------------------
+    // Back-to-back beats on lane c until its buffer error, a move out of
+    // SYNC with frame lock, or 16 superframes. INT_STATUS is read once more
+    // after the move, which can be the error itself.
+    task flood_until_error(int c, output bit [31:0] status, output longint unsigned start);
+      longint unsigned limit;
+      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
+      drv.dense[c] = 1'b1;
+      start = vif.cycle;
+      limit = vif.cycle + 16 * sf_cycles();
+      do begin
+        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), status);
+        if (status[3]) break;
+        sample_state(c);
+      end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
+      drv.dense[c] = 1'b0;
+      if (!status[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), status);
+    endtask
+
     // SNR_THRESH 0x7F00 holds the context in SYNC after frame lock. From
     // the case's first clock step the beats come back to back until the
     // buffer overflows, and after the second step the threshold returns
@@ -3058,19 +3101,7 @@ package osd_tb_pkg;
       end
 
       // back-to-back beats until the buffer error
-      apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
-      drv.dense[c] = 1'b1;
-      start = vif.cycle;
-      limit = vif.cycle + 16 * sf_cycles();
-      do begin
-        apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
-        if (v[3]) break;
-        sample_state(c);
-      end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
-      drv.dense[c] = 1'b0;
-
-      // a move out of SYNC can be the error itself
-      if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+      flood_until_error(c, v, start);
       if (!v[3]) begin
         osd_log::fail($sformatf("sync_flush: no buffer error while in SYNC with frame lock (%s, framed %0d) after %0d cycles of back-to-back beats",
                                 seen_state[c].name(), seen_framed[c], vif.cycle - start));
@@ -3085,19 +3116,10 @@ package osd_tb_pkg;
       wait_free(c);
       apb.write(osd_regmap::ctx(c, osd_regmap::SNR_THRESH), 32'h0000_0a00);
       apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
-      start_beats[c] = drv.beats[c];
-      wait_track(4'(1 << c), '0, start_beats, 65536, symbols);
-      if (symbols[c] < 0) begin
-        osd_log::fail($sformatf("sync_flush: context %0d not in TRACK", c));
-        return;
-      end
+      track_again(c, "sync_flush", symbols[c]);
+      if (symbols[c] < 0) return;
       $display("SYNC_FLUSH context %0d: TRACK %0d symbols after SNR_THRESH 0x0A00", c, symbols[c]);
-      wait_cycles(3 * sf_cycles());
-      $display("SYNC_FLUSH context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
-               sb.cut_sfs[c]);
-      if (sb.sent_whole[c] < 2)
-        osd_log::fail($sformatf("sync_flush: context %0d sent %0d whole superframes", c,
-                                sb.sent_whole[c]));
+      sent_after("sync_flush", c, 3, 2);
     endtask
 
     // -------------------------------------------------------------------------
@@ -3202,20 +3224,14 @@ package osd_tb_pkg;
     endtask
 
     task test_wd_lower();
-      bit        [3:0] both = 4'b0011;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
+      longint          symbols;
       longint unsigned last;
       longint          close_at, irq_at;
+      bit              tracking;
       if (cfg.nsc < 2) $fatal(1, "wd_lower: needs two contexts");
       apb.write(osd_regmap::WATCHDOG, 400);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("wd_lower: context %0d not in TRACK", c));
-          return;
-        end
+      track_both("wd_lower", tracking);
+      if (!tracking) return;
 
       // an unchanged limit of 400 on context 1: the count reaches it at the
       // end of the 400th cycle without a beat
@@ -3241,12 +3257,8 @@ package osd_tb_pkg;
       wd_lowered(0, 400, 50, 80, 1'b1);
 
       // 1,000 to 100 after 300 cycles on context 1, tracking again
-      start_beats[1] = drv.beats[1];
-      wait_track(4'b0010, '0, start_beats, 65536, symbols);
-      if (symbols[1] < 0) begin
-        osd_log::fail("wd_lower: context 1 not in TRACK again");
-        return;
-      end
+      track_again(1, "wd_lower", symbols);
+      if (symbols < 0) return;
       wd_lowered(1, 1000, 100, 300, 1'b0);
     endtask
 
@@ -3379,12 +3391,7 @@ package osd_tb_pkg;
           true_word - longint'($signed(word)) > (1 << 26))
         osd_log::fail($sformatf("edge_race: context %0d in TRACK on word 0x%08h, estimate 0x%08h",
                                 c, word, 32'(estimate)));
-      wait_cycles(4 * sf_cycles());
-      $display("EDGE_RACE context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
-               sb.cut_sfs[c]);
-      if (sb.sent_whole[c] < 3)
-        osd_log::fail($sformatf("edge_race: context %0d sent %0d whole superframes", c,
-                                sb.sent_whole[c]));
+      sent_after("edge_race", c, 4, 3);
     endtask
 
     // -------------------------------------------------------------------------
@@ -3421,17 +3428,7 @@ package osd_tb_pkg;
         read_counts(c, lock_before, lol_before, attempts_before, failures_before);
 
         // back-to-back beats until the buffer error
-        apb.write(osd_regmap::ctx(c, osd_regmap::INT_STATUS), 32'h3f);
-        drv.dense[c] = 1'b1;
-        start = vif.cycle;
-        limit = vif.cycle + 16 * sf_cycles();
-        do begin
-          apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
-          if (v[3]) break;
-          sample_state(c);
-        end while (seen_state[c] == LOCK_SYNC && seen_framed[c] && vif.cycle < limit);
-        drv.dense[c] = 1'b0;
-        if (!v[3]) apb.read(osd_regmap::ctx(c, osd_regmap::INT_STATUS), v);
+        flood_until_error(c, v, start);
         sample_state(c);
         read_counts(c, lock_count, lol_count, attempts, failures);
         $display("SYNC_FLUSH_REPEAT context %0d: buffer error %0d after %0d cycles of back-to-back beats, then %s, attempts %0d to %0d, failures %0d to %0d, lol_count %0d",
@@ -3504,21 +3501,14 @@ package osd_tb_pkg;
     endtask
 
     task test_cut_tail();
-      bit        [3:0] both = 4'b0011;
-      longint unsigned start_beats[4];
-      longint          symbols[4];
-      int              watchdog = 300;
+      int watchdog = 300;
+      bit tracking;
       if (cfg.nsc < 2) $fatal(1, "cut_tail: needs two contexts");
       apb.write(osd_regmap::WATCHDOG, 32'(watchdog));
       watch_sent(0);
       watch_sent(1);
-      enable_set(both, start_beats);
-      wait_track(both, '0, start_beats, 65536, symbols);
-      for (int c = 0; c < 2; c++)
-        if (symbols[c] < 0) begin
-          osd_log::fail($sformatf("cut_tail: context %0d not in TRACK within 65536 symbols", c));
-          return;
-        end
+      track_both("cut_tail", tracking);
+      if (!tracking) return;
       wait_cycles(2 * sf_cycles());
       fork
         cut_tail_trial(0, 2, watchdog, 100);

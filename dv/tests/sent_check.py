@@ -20,8 +20,6 @@ BER of 0.25 or more. Every context with a status record must send at least
 import bisect
 import sys
 
-import numpy as np
-
 import llr_ber
 import osd_dumps
 from osd_dumps import DumpError
@@ -29,33 +27,12 @@ from osd_dumps import DumpError
 SF_BER_LIMIT = 0.05
 
 
-def whole_superframes(head, llr, c, p):
-    """(LLRs, payload mask, mod16, sof cycle, TLAST cycle) of every whole superframe."""
-    rows = np.nonzero(head[:, 1] == c)[0]
-    out = []
-    start = None
-    for r in rows:
-        cycle, _, cut, sof, mod16, payload, tlast = head[r]
-        if sof:
-            start = r
-        if tlast and start is not None:
-            span = rows[(rows >= start) & (rows <= r)]
-            if not cut and span.size == osd_dumps.SF // p:
-                values = llr[span].reshape(-1, 2, 4)
-                mask = ((head[span, 5][:, None] >> np.arange(p)) & 1).reshape(-1).astype(bool)
-                out.append((values, mask, bool(head[start, 4]), int(head[start, 0]), int(cycle)))
-            start = None
-    return out
-
-
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
     args = parser.parse_args(argv)
 
     try:
-        subcarriers = osd_dumps.load_case(args.case_dir, args.case, args.nsc, args.p)
-        beats = osd_dumps.read_sts(args.sts)
-        head, llr = osd_dumps.read_llr(args.llr, args.p)
+        subcarriers, beats, head, llr = osd_dumps.load_all(args)
     except DumpError as exc:
         print(f"SENT ERROR {exc}")
         return 2
@@ -69,7 +46,7 @@ def main(argv=None):
         if not records:
             print(f"SENT ctx {c}: no status record, context not enabled")
             continue
-        sent = whole_superframes(head, llr, c, args.p)
+        sent = llr_ber.superframes(head, llr, c, args.p)
         good = 0
         for values, mask, mod16, sof_cycle, last_cycle in sent:
             at = bisect.bisect_left(cycles, last_cycle + 1)
