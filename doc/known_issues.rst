@@ -48,8 +48,15 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        unfollowed rotation dominate the output SNR, and the superframes
        compared depend on where each acquisition attempt ends. The larger
        CMA steps and the shorter settle count of the register reset of
-       P = 8 (entry 50) leave subcarrier 0 without a lock on this case.
-       One design attempt at P = 8 has been made.
+       P = 8 (entry 50) leave subcarrier 0 without a lock on this case:
+       CMA settles early, SYNC finds no header and the attempt fails twice.
+       A second attempt changed one value of that reset at a time on the
+       chained model. A 16QAM CMA step of 2^-5 locks subcarrier 0 but
+       raises the lone misses of ``make study-acq`` from 9 to 25 of 672,
+       DD counts of 200 and 300 lock it but take ``ber_16qam_full`` past
+       0.5 dB, and settle counts of 100 to 400 cost either the study or the
+       BER. None is better on both, so the reset was kept. On six reseeds
+       of this channel the chained model locks every subcarrier.
    * - 3
      - 16QAM BER at 1e-2 meets 0.5 dB of theory with little margin on the
        default build: ``ber_16qam_full`` is at 0.46, 0.50, 0.43 and 0.47
