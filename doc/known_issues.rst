@@ -208,11 +208,10 @@ entry is resolved, so a gap in the numbering is a resolved entry.
    * - 29
      - CI took 34 min 24 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
-       144 minutes of CPU time, while a layout job shared the machine. The
-       two-core run (``taskset -c 0,1``) had not finished when this entry
-       was written, and from the CPU time it takes about 80 to 90 minutes,
-       within the limit of 120 minutes. CI does not meet its aim of half an
-       hour on eight cores.
+       144 minutes of CPU time, while a layout job shared the machine, and
+       1 h 14 min 48 s on two cores (``taskset -c 0,1``, 144 minutes of CPU
+       time), within the limit of 120 minutes. CI does not meet its aim of
+       half an hour on eight cores.
      - Compilation is most of the time. This revision added eight
        default-build and ten reduced-build top-level tests. The earlier cuts
        still hold: the slow-path files are compiled unoptimized, builds and
