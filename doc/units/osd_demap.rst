@@ -17,7 +17,7 @@ whose gain lies below one by about the noise to signal ratio (0.955 at
 measured output gain, so that the inner decision boundaries follow the
 symbols. The gain is measured by decision-directed averaging over the
 payload of every superframe of either modulation, and it changes only at the
-lane's superframe ends.
+last beat of a superframe.
 
 The unit is an eight-stage pipeline with no stall. Metrics and errors are
 formed in stage 1, scale products and squares in stage 2, rounding and the
@@ -38,7 +38,10 @@ beat with index ``b`` is superframe symbol ``n = b·P + j``.
 2 Ports
 =======
 
-The ports are listed below.
+The ports are listed below. ``cpr_beat``, ``llr`` and ``sts`` have the type
+parameters ``cpr_beat_t``, ``llr_axis_t`` and ``sts_axis_t``, which the
+engine sets to the lane types ``osd_cpr_beat_t``, ``osd_llr_axis_t`` and
+``osd_sts_axis_t``.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -209,8 +212,12 @@ its superframe is sent, unless a hold (below) occurs in cycle ``t + 6``,
    G = min(max(G + ((S + 2^(k-1)) >>> k), 0), 65535)
 
 at the end of cycle ``t + 8``, which is the cycle in which ``sf_closed``
-reports the superframe end. A superframe ended by a closing beat does not
-update ``G``.
+reports the superframe end. A closing beat updates nothing, but the beat
+with ``beat_idx = LAST`` of a tail (section 7.2) updates ``G`` by the rule
+above although it ends no superframe. In the engine every cut is followed by
+a clear or by CMA, which hold ``G``, so that update is made only when the
+tail outlasts the hold, and it then measures the tail beats that arrived
+after the hold.
 
 In every cycle in which ``ctl.clear`` is high or ``ctl.state`` is OFF or
 CMA, ``G`` takes ``G0`` and ``A`` and ``B`` take zero at the end of the
@@ -489,8 +496,10 @@ still arrive (after a loss of lock, or after the watchdog when the input
 returns) are tail beats. They are not sent and end nothing, so their beat
 with ``beat_idx = LAST`` gives no ``sf_closed`` and no status record. The
 tail ends with the next ``sof`` beat that reaches stage 8, which is treated
-by the rules above. When the beat that reaches stage 8 in cycle ``c`` is
-itself a ``sof`` beat, the cut superframe has no tail.
+by the rules above. When the beat whose place the closing beat takes (in
+stage 7 in cycle ``c``) is itself a ``sof`` beat and no clear drops it, the
+cut superframe has no tail, and that beat opens nothing. A clear neither
+ends a tail nor, unless it cuts a superframe, starts one.
 
 7.3 Superframe end and events
 -----------------------------
@@ -504,9 +513,11 @@ and ``snr_low``, and ``snr`` takes the new value. The counts, energies and
 thresholds of a superframe ending in cycle ``e`` are those that the stage 6
 accumulators held in cycle ``e - 2``. For a normal end they include its last
 beat, and for a closing beat they cover the beats that arrived by cycle
-``e - 8``. ``llr_open`` is high
-from the cycle of the ``sof`` beat of a sent superframe up to the cycle
-before its TLAST or closing beat.
+``e - 8``. The accumulators of cycle ``e - 2`` already hold the restart by a
+``sof`` beat that closes a superframe, so that end reports the counts,
+energies, thresholds and flags of the ``sof`` beat alone. ``llr_open`` is
+high from the cycle in which the ``sof`` beat of a sent superframe is on
+``llr`` up to the cycle before its TLAST or closing beat.
 
 8 Status record
 ===============
@@ -522,7 +533,8 @@ set. The fields are given below.
      - Value
    * - ``sf_count``
      - superframes ended while not OFF since the context left OFF or was
-       cleared, this one included, wrapping
+       cleared, this one included, wrapping (1 for a superframe cut by a
+       clear)
    * - ``state``
      - ``ctl.state`` in cycle ``e``
    * - ``framed``
@@ -565,5 +577,5 @@ or with ``ctl.state`` other than TRACK, that no superframe is open in the
 cycle after ``ctl.cma_entry``, that ``hdr_miss`` and ``snr_low`` are raised
 only for a framed superframe, that a superframe ends once (a ``sof`` beat
 reaches stage 8 between two ends, after reset or a clear the first end
-excepted), and that ``G`` changes only at the end of a hold cycle or of a
-superframe end cycle.
+excepted), and that ``G`` changes only at the end of a hold cycle or of the
+stage 8 cycle of a beat with ``beat_idx = LAST``.
