@@ -473,3 +473,12 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        documents leave open, the gain update by the last beat of a cut
        superframe's tail and a header report in the cycle of a search
        restart, are listed in its README.
+   * - 55
+     - A superframe being sent that is ended by a ``sof`` beat before its
+       last beat (``osd_demap`` unit document, section 7.3) reports the
+       counts of that ``sof`` beat alone, so its status record holds at most
+       2P header matches and, when the beat is framed, raises a header miss
+       that adds to the miss run of ``osd_ctx``.
+     - Found by reading the design while the unit documents were completed.
+       No test reaches it: in TRACK the frame position is not preset again,
+       and every loss of lock closes the superframe first. Not changed.
