@@ -302,8 +302,11 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     while (h.win[0].size() > wl) h.win[0].pop_front();
     while (h.win[1].size() > wl) h.win[1].pop_front();
     h.beats++;
+
+    // A report holds back no beat of a search that restarts in its cycle.
+    bool skip = reported && !restart && !epoch_step;
     // the pulse waits for the evaluation of the period's last beat
-    if (!reported && ++h.miss_count == miss_period) {
+    if (!skip && ++h.miss_count == miss_period) {
       h.miss_count = 0;
       h.marks.push_back(t + HDR_LAT);
     }

@@ -160,6 +160,43 @@ SearchResult run_search(const std::vector<int>& hold, bool header) {
   return r;
 }
 
+// Header search of one lane at P = 4 as in run_search, with the X header
+// from beat 1000 on output X and the Y header one symbol later on output Y,
+// so the evaluation of beat 1016 drives hdr_shift in cycle 1023. With step
+// set the NCO epoch steps to 1 in cycle 1023, and the beats of that cycle on
+// carry the new epoch. Returns the cycles of the shifts and miss pulses.
+struct ShiftRestartResult {
+  std::vector<int> shifts;
+  std::vector<int> misses;
+};
+
+ShiftRestartResult run_shift_restart(bool step) {
+  Acq acq(1, 4);
+  ShiftRestartResult r;
+  uint32_t seed = 12345;
+  for (int t = 0; t < 6000; t++) {
+    AcqIn in;
+    AcqCtxIn& c = in.ctx[0];
+    c.ctl.state = LOCK_SYNC;
+    c.nco_epoch = step && t >= 1023 ? 1 : 0;
+    c.cpr_nco_epoch = c.nco_epoch;
+    c.cpr_valid = true;
+    c.cpr_beat_idx = t % 2048;
+    for (int j = 0; j < 4; j++) {
+      seed = seed * 1103515245u + 12345u;
+      c.quad_x[j] = static_cast<uint8_t>((seed >> 16) & 3);
+      c.quad_y[j] = static_cast<uint8_t>((seed >> 20) & 3);
+      int n = (t - 1000) * 4 + j;
+      if (n >= 0 && n < 64) c.quad_x[j] = HDR_X[n];
+      if (n >= 1 && n < 65) c.quad_y[j] = HDR_Y[n - 1];
+    }
+    AcqOut out = acq.step(in);
+    if (out.hdr_shift[0] != 0) r.shifts.push_back(t);
+    if (out.hdr_sf_miss[0]) r.misses.push_back(t);
+  }
+  return r;
+}
+
 // Context 0 taken to SYNC with an estimate at the Rs/8 edge, then an edge
 // retry at the miss of cycle 50 whose word lands with the freq_done of
 // cycle 60. A sync and two misses in the hold are ignored, the sync of
@@ -573,6 +610,25 @@ int main() {
     EXPECT_EQ(found.misses.size(), 0u);
     expect(same(found.syncs, {2071}), "sync at the period end", found.syncs.empty() ? -1 : found.syncs[0], 2071);
     EXPECT_EQ(found.sync_beat, 0);
+  }
+
+  // -------------------------------------------------------------------------
+  // Report beside a search restart, section 3.5 of the osd_acq document
+  // -------------------------------------------------------------------------
+  {
+    // the shift alone: beat 1023 is not counted, so the period runs over
+    // beats 1024 to 3088 and pulses in 3095
+    ShiftRestartResult kept = run_shift_restart(false);
+    expect(same(kept.shifts, {1023}), "row shift", kept.shifts.empty() ? -1 : kept.shifts[0], 1023);
+    expect(same(kept.misses, {3095, 5160}), "miss pulses after a shift", kept.misses.empty() ? -1 : kept.misses[0],
+           3095);
+    // an epoch step in the cycle of the shift restarts the search, and
+    // beat 1023 is the first of the period: beats 1023 to 3087, pulse 3094
+    ShiftRestartResult stepped = run_shift_restart(true);
+    expect(same(stepped.shifts, {1023}), "row shift at the step", stepped.shifts.empty() ? -1 : stepped.shifts[0],
+           1023);
+    expect(same(stepped.misses, {3094, 5159}), "miss pulses after a shift at a step",
+           stepped.misses.empty() ? -1 : stepped.misses[0], 3094);
   }
 
   // -------------------------------------------------------------------------
