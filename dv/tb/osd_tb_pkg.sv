@@ -64,6 +64,9 @@ package osd_tb_pkg;
     output bit [127:0] tdata
   );
 
+  // rule hits counted by the probe models, -1 without the probe
+  import "DPI-C" function longint osd_rule_hits(input int n);
+
   // ---------------------------------------------------------------------------
   // Failure log
   // ---------------------------------------------------------------------------
@@ -3291,11 +3294,21 @@ package osd_tb_pkg;
     // after the pause, and the header of a later superframe is placed with
     // edge_lead of its 64/P beats inside the first 8192/P beats of the
     // search. The context must not track on a word Rs/4 from the estimate.
+    //
+    // With edge_mute the lane loses that many beats from the fifth beat of
+    // the header one superframe earlier, so the first miss period finds no
+    // header and the retry's hold begins as the evaluations of the next
+    // header are in flight (edge_lead at or below -edge_mute). The attempt
+    // then fails on the retry word. With edge_expire the next attempt keeps
+    // its estimate unwritten until an ACQ_WINDOW of one round ends it, so its
+    // apply-frequency is still pending at the CMA entry after the backoff.
     localparam real SYMBOL_RATE = 3.125e9;
 
     task test_edge_race();
       int              c = 0;
       int              lead = 14;
+      int              mute = 0;
+      bit              expire = 1'b0;
       int              bps = cfg.beats_per_sf();
       longint          start_symbol;
       longint          true_word;
@@ -3312,6 +3325,8 @@ package osd_tb_pkg;
       osd_lock_e       state;
       bit              framed;
       void'($value$plusargs("edge_lead=%d", lead));
+      void'($value$plusargs("edge_mute=%d", mute));
+      expire = $test$plusargs("edge_expire");
       start_symbol = longint'(meta_real(c, "start_symbol"));
       true_word = longint'(meta_real(c, "freq_hz") / (2.0 * SYMBOL_RATE) * 4294967296.0);
       table_none = osd_regmap::table_reset(cfg.nsc) & ~(32'hf << 4 * c);
@@ -3375,6 +3390,69 @@ package osd_tb_pkg;
       if (seen_state[c] != LOCK_SYNC) begin
         osd_log::fail($sformatf("edge_race: context %0d not in SYNC after the write", c));
         return;
+      end
+
+      // the earlier header lost
+      if (mute > 0) begin
+        longint first_muted = header_beat - bps + 4;
+        if (first_muted < longint'(drv.file_beats[c]))
+          osd_log::fail($sformatf("edge_race: case beat %0d already taken at edge_lead %0d",
+                                  first_muted, lead));
+        while (longint'(drv.file_beats[c]) < first_muted) begin
+          @(negedge vif.clk);
+          #1;
+        end
+        drv.mute[c] = 1'b1;
+        while (longint'(drv.file_beats[c]) < first_muted + mute) begin
+          @(negedge vif.clk);
+          #1;
+        end
+        drv.mute[c] = 1'b0;
+        $display("EDGE_RACE context %0d: case beats %0d to %0d lost, the next header %0d beats after the first miss period",
+                 c, first_muted, first_muted + mute - 1, -lead - mute);
+      end
+
+      // an estimate left pending through an expiry and a backoff
+      if (expire) begin
+        bit [31:0] retry;
+        limit = vif.cycle + symbol_cycles(65536);
+        do sample_state(c);
+        while (seen_state[c] != LOCK_BACKOFF && vif.cycle < limit);
+        apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), retry);
+        $display("EDGE_RACE context %0d: %s in cycle %0d on word 0x%08h", c, seen_state[c].name(),
+                 vif.cycle, retry);
+        do sample_state(c);
+        while (seen_state[c] != LOCK_FOE && vif.cycle < limit);
+        if (seen_state[c] != LOCK_FOE) begin
+          osd_log::fail($sformatf("edge_race: context %0d not in FOE after a failed attempt (%s)", c,
+                                  seen_state[c].name()));
+          return;
+        end
+        apb.write(osd_regmap::SLOT_TABLE0, table_none);
+        apb.write(osd_regmap::SLOT_TABLE1, table_none);
+        apb.write(osd_regmap::CAPS, 32'h0808_0808 & ~(32'h1f << 8 * c));
+        apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+        do apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), word);
+        while (word == retry && vif.cycle < limit);
+        read_state(c, state, framed);
+        if (word == retry || state != LOCK_FOE) begin
+          osd_log::fail("edge_race: no estimate held back in the second FOE");
+          return;
+        end
+        apb.write(osd_regmap::ACQ_WINDOW, 32'h1);
+        do sample_state(c);
+        while (seen_state[c] != LOCK_BACKOFF && vif.cycle < limit);
+        apb.write(osd_regmap::ACQ_WINDOW, 32'(cfg.acq_window_reset()));
+        apb.write(osd_regmap::SLOT_TABLE0, osd_regmap::table_reset(cfg.nsc));
+        apb.write(osd_regmap::SLOT_TABLE1, osd_regmap::table_reset(cfg.nsc));
+        apb.write(osd_regmap::CAPS, 32'h0808_0808);
+        apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+        $display("EDGE_RACE context %0d: estimate 0x%08h held back, %s in cycle %0d", c, word,
+                 seen_state[c].name(), vif.cycle);
+        if (seen_state[c] != LOCK_BACKOFF) begin
+          osd_log::fail($sformatf("edge_race: context %0d not in BACKOFF after ACQ_WINDOW 1", c));
+          return;
+        end
       end
 
       // TRACK on the estimate, and whole superframes with their header
@@ -3520,6 +3598,37 @@ package osd_tb_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Rules reached
+    // -------------------------------------------------------------------------
+    // Every run prints the rule hits of the probe models. A rule named in
+    // +reach=<rule>[,<rule>] must have been hit at least once.
+    function void reach_check();
+      string  counters[6] = '{"hold_ignored", "hold_dropped", "mark_reported", "mark_flushed",
+                              "entry_dropped", "sof_closing"};
+      string  rules   [4] = '{"hold", "mark", "entry", "sof_closing"};
+      int     first   [4] = '{0, 2, 4, 5};
+      int     last    [4] = '{1, 3, 4, 5};
+      longint hits    [6];
+      string  wanted = "";
+      void'($value$plusargs("reach=%s", wanted));
+      wanted = {",", wanted, ","};
+      for (int n = 0; n < 6; n++) begin
+        hits[n] = osd_rule_hits(n);
+        $display("REACH %-13s %0d", counters[n], hits[n]);
+      end
+      for (int r = 0; r < 4; r++) begin
+        longint total = 0;
+        bit     found = 1'b0;
+        string  key = {",", rules[r], ","};
+        for (int i = 0; i + key.len() <= wanted.len(); i++)
+          if (wanted.substr(i, i + key.len() - 1) == key) found = 1'b1;
+        if (!found) continue;
+        for (int n = first[r]; n <= last[r]; n++) if (hits[n] > 0) total += hits[n];
+        if (total == 0) osd_log::fail($sformatf("reach: rule %s not reached", rules[r]));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task run();
@@ -3566,6 +3675,7 @@ package osd_tb_pkg;
       wait_cycles(4);
       mon.finish();
       sb.summary();
+      reach_check();
     endtask
   endclass
 

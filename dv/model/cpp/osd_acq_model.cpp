@@ -158,6 +158,7 @@ void Acq::reset() {
   have_rsp_ = false;
   samples_.clear();
   syncs = shifts = misses = services = responses = checks = 0;
+  marks_reported = marks_flushed = hold_drops = 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -252,6 +253,8 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     if (due == t && !reported) {
       out.hdr_sf_miss[c] = true;
       misses++;
+    } else if (due == t) {
+      marks_reported++;
     }
   }
 
@@ -268,7 +271,11 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     h.later.clear();
   }
   bool searching = in.ctl.state == LOCK_SYNC && !kill && !h.synced && !hold;
-  if (!searching || restart || epoch_step) h.marks.clear();
+  if (hold) hold_drops += h.evals.size() + h.marks.size();
+  if (!searching || restart || epoch_step) {
+    marks_flushed += h.marks.size();
+    h.marks.clear();
+  }
   if (!searching) {
     h.evals.clear();
     h.later.clear();
@@ -291,6 +298,7 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
 
   if (reported) {
     h.miss_count = 0;
+    marks_reported += h.marks.size();
     h.marks.clear();
   }
   bool current = in.cpr_nco_epoch == in.nco_epoch;

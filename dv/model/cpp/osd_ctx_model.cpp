@@ -196,6 +196,7 @@ void Ctx::step_fsm(int c, const CtxIn& in, bool tick, Fsm& n) {
       }
       // search results wait for the retry word
       if (f.hold) {
+        if (in.sync_valid[c] || in.hdr_shift[c] || in.hdr_sf_miss[c]) hold_ignored++;
         if (in.freq_done[c]) n.hold = false;
       } else {
         if (in.sync_valid[c]) n.framed = true;

@@ -150,6 +150,8 @@ class Ctx {
   // loss of lock counted in the cycle of the last advance
   const std::array<bool, MAX_NSC>& lol() const { return lol_; }
   uint64_t cycle() const { return cycle_; }
+  // rule hit: a sync, shift or miss ignored under the search hold
+  uint64_t hold_ignored = 0;
 
  private:
   struct Fsm {

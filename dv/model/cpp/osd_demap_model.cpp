@@ -227,6 +227,7 @@ DemapOut Demap::step(const DemapIn& in) {
     pipe_.pop_front();
     const Tag& t = e.beat.tag;
     if (t.sof) tail_ = false;
+    if (t.sof && closing) sof_closing++;
     if (t.sof && open_) {
       out.llr_valid = true;
       out.llr = LlrBeat();

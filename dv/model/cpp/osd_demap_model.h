@@ -72,6 +72,8 @@ class Demap {
   uint32_t gain() const { return gain_; }
   // ctl.lol of the last step, for a caller that knows it only after the step
   void set_lol(bool lol) { lol_prev_ = lol; }
+  // rule hit: a sof beat at stage 8 in the cycle of a closing beat
+  uint64_t sof_closing = 0;
 
  private:
   struct Acc {

@@ -1133,3 +1133,36 @@ int osd_chain_sts(void* handle, int lane, svBitVecVal* tdata) {
 int osd_chain_state(void* handle, int lane) { return static_cast<osd_model::Top*>(handle)->state(lane); }
 
 }  // extern "C"
+
+
+// =============================================================================
+// Rule hits of the probe models, for tests that must reach a rule
+// =============================================================================
+extern "C" {
+
+// Counter n of the list in the testbench's reach check, -1 when its probe
+// model is not in the build.
+long long osd_rule_hits(int n) {
+  switch (n) {
+    case 0:
+      return ctx_model ? static_cast<long long>(ctx_model->hold_ignored) : -1;
+    case 1:
+      return acq_model ? static_cast<long long>(acq_model->hold_drops) : -1;
+    case 2:
+      return acq_model ? static_cast<long long>(acq_model->marks_reported) : -1;
+    case 3:
+      return acq_model ? static_cast<long long>(acq_model->marks_flushed) : -1;
+    case 4:
+      return upd_model ? static_cast<long long>(upd_model->entry_drops) : -1;
+    case 5: {
+      long long hits = -1;
+      for (const DemapLane& lane : demap_lanes)
+        if (lane.model) hits = (hits < 0 ? 0 : hits) + static_cast<long long>(lane.model->sof_closing);
+      return hits;
+    }
+    default:
+      return -1;
+  }
+}
+
+}  // extern "C"

@@ -481,6 +481,7 @@ UpdOut Upd::step(const UpdIn& in) {
     }
     // commands of the previous attempt are not carried into CMA
     if (in.ctx[c].ctl.cma_entry) {
+      if (pc.apply_freq || pc.orth || pc.shift_row != 0) entry_drops++;
       pc.apply_freq = false;
       pc.orth = false;
       pc.shift_row = 0;

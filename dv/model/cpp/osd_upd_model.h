@@ -71,6 +71,8 @@ class Upd {
   uint64_t landed = 0;
   uint64_t loads = 0;
   uint64_t commands = 0;
+  // rule hit: pending orth, apply_freq or shift_row zeroed by a CMA entry
+  uint64_t entry_drops = 0;
 
  private:
   struct Entry {
