@@ -3408,8 +3408,8 @@ package osd_tb_pkg;
           #1;
         end
         drv.mute[c] = 1'b0;
-        $display("EDGE_RACE context %0d: case beats %0d to %0d lost, the next header %0d beats after the first miss period",
-                 c, first_muted, first_muted + mute - 1, -lead - mute);
+        $display("EDGE_RACE context %0d: case beats %0d to %0d lost", c, first_muted,
+                 first_muted + mute - 1);
       end
 
       // an estimate left pending through an expiry and a backoff

@@ -271,7 +271,7 @@ void Acq::hdr_step(int c, const AcqCtxIn& in, AcqOut& out) {
     h.later.clear();
   }
   bool searching = in.ctl.state == LOCK_SYNC && !kill && !h.synced && !hold;
-  if (hold) hold_drops += h.evals.size() + h.marks.size();
+  if (hold) hold_drops += h.evals.size();
   if (!searching || restart || epoch_step) {
     marks_flushed += h.marks.size();
     h.marks.clear();

@@ -74,8 +74,9 @@ class Acq {
   uint64_t services = 0;
   uint64_t responses = 0;
   uint64_t checks = 0;
-  // rule hits: miss marks dropped by a report or by a restart or end, and
-  // reports or marks in flight dropped by the search hold
+  // rule hits: miss marks dropped by a report or by a restart or end of the
+  // search (the search hold included), and reports in flight dropped by the
+  // search hold
   uint64_t marks_reported = 0;
   uint64_t marks_flushed = 0;
   uint64_t hold_drops = 0;
