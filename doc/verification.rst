@@ -84,7 +84,9 @@ the model or any check of the stream dumps, fails the run. An exemption
 whose figure is met is reported, so that the mark can be removed. Every
 top-level run starts from a random initial state with a seed fixed per
 test. Every top-level test also runs the probes, which compare every unit
-but ``osd_regs`` with its C++ model in every cycle. The tests are listed
+but ``osd_regs`` with its C++ model in every cycle. The probe models count
+the hits of four rules that few runs reach, and a test that names a rule
+with ``+reach`` fails when the rule is not hit. The tests are listed
 below.
 
 .. list-table:: Top-level tests
@@ -201,6 +203,23 @@ below.
        the header placed with 14 of its 16 beats in the first miss period
        of the search; TRACK on the estimate, not Rs/4 from it, and every
        whole superframe in TRACK with its header and data
+   * - ``corner_edge_retry_mark``
+     - as ``corner_edge_retry_race`` with 3 of the header's 16 beats in the
+       first miss period, so the sync comes while the miss mark of the
+       period's last beat is in flight and drops it (``+reach=mark``)
+   * - ``corner_edge_retry_hold``, ``corner_edge_retry_eval``
+     - as ``corner_edge_retry_race`` with the header one superframe before
+       the placed one lost, so the first miss period finds no header and
+       the edge retry's search hold rises as the placed header is
+       evaluated. Its sync comes in the cycle the hold rises and is ignored
+       by ``osd_ctx`` (``corner_edge_retry_hold``), or its evaluation is in
+       flight and is dropped by ``osd_acq`` (``corner_edge_retry_eval``),
+       both with ``+reach=hold``. The attempt fails on the retry word. In
+       ``corner_edge_retry_hold`` the next attempt is ended by an
+       ``ACQ_WINDOW`` of one round while its estimate waits for a slot, so
+       the write is still pending at the next CMA entry
+       (``+reach=entry``). TRACK on the estimate and every whole superframe
+       in TRACK with its header and data
    * - ``miss_limit_offset``
      - ``miss_limit`` 0 and 1 at +300 MHz with ``SNR_THRESH`` 0x1000, which
        the superframe that ends first in TRACK misses because it began
@@ -295,7 +314,10 @@ The corner cases of the requirements and their tests are listed below.
      - ``unit-osd_acq`` (edge flag), ``make test-py`` (``edge_rs8`` on the
        model), ``corner_edge_rs8``, ``corner_edge_rs8_dgd``,
        ``corner_edge_retry_race`` (header across the end of the first miss
-       period)
+       period), ``corner_edge_retry_mark``, ``corner_edge_retry_hold`` and
+       ``corner_edge_retry_eval`` (miss mark dropped by the sync, header
+       evaluated as the retry's search hold rises, estimate pending at a
+       CMA entry)
    * - polarization singularity
      - ``unit-osd_acq`` (check), ``unit-osd_upd`` (orthogonalize),
        ``make test-py`` (``pol_singular`` on the model),
@@ -601,6 +623,30 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
        estimate, three whole superframes with 128 header matches and a
        BER of 0
      - 8 s
+   * - ``corner_edge_retry_mark``
+     - 2, 4, 7
+     - pass, the header placed with 3 beats in the first miss period, one
+       miss mark dropped by the sync (``mark_flushed`` 1), TRACK 9,836
+       symbols after the pause on the estimate, three whole superframes
+       with 128 header matches and a BER of 0
+     - 8 s
+   * - ``corner_edge_retry_hold``
+     - 2, 4, 7
+     - pass, 9 beats of the header before the placed one lost, the placed
+       header's sync in the cycle the hold rises ignored
+       (``hold_ignored`` 1), BACKOFF on the retry word 0xEFE00000, the next
+       estimate held back and ended by ``ACQ_WINDOW`` 1 with its write
+       pending at the CMA entry (``entry_dropped`` 1), TRACK 26,720
+       symbols after the pause, three whole superframes with 128 header
+       matches and a BER of 0
+     - 14 s
+   * - ``corner_edge_retry_eval``
+     - 2, 4, 7
+     - pass, 8 beats lost, the placed header's evaluation dropped under
+       the hold (``hold_dropped`` 1), BACKOFF on the retry word, TRACK at
+       the next attempt 50,760 symbols after the pause, three whole
+       superframes with 128 header matches and a BER of 0
+     - 12 s
    * - ``miss_limit_offset``
      - 2, 4, 7
      - pass, the first records in TRACK are unframed at 12.35 and 15.45 dB
