@@ -462,30 +462,28 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        clears them, so this is taken as a simulator artefact, not checked
        further.
    * - 54
-     - Four rules of this revision were checked against the RTL only by
-       unit tests and against the chained model by its self-test. Three are
-       now reached at the top level on the reduced build. A sync in the
-       cycle the search hold rises, which ``osd_ctx`` ignores, is reached by
-       ``corner_edge_retry_hold``, and an evaluation in flight that
-       ``osd_acq`` drops under the hold by ``corner_edge_retry_eval``. A
-       miss mark dropped by the sync that ends the search is reached by
-       ``corner_edge_retry_mark``, and a pending apply-frequency of
-       ``osd_upd`` dropped at an entry to CMA by
-       ``corner_edge_retry_hold``. No top-level run reaches a ``sof`` beat
-       in the cycle of a closing beat, a miss mark dropped by an
-       ``hdr_shift``, a shift or miss under the hold, or a pending ``orth``
-       or ``shift_row`` dropped at an entry to CMA.
-     - Found by counting rule hits in the chained model on the top-level
-       list. The probe models now count them, and every top-level run
-       prints the counts. A closing beat needs an open superframe, and in
-       TRACK the beat index of ``osd_tr`` steps by one from beat to beat
-       (``osd_tr`` unit document, section 13). The LAST beat of that
-       superframe therefore reaches stage 8 of ``osd_demap`` before the
-       next ``sof`` beat and ends it, so the two can meet only after a jump
-       of the beat index, which a frame sync, a clear or an idle cycle
-       makes and none of which occurs in TRACK. The case is taken as
-       unreachable at the top level and stays with the unit test. The
-       chained model's readings of two cases that the unit documents leave
-       open, the gain update by the last beat of a cut superframe's tail
-       and a header report in the cycle of a search restart, are listed in
-       its README.
+     - No top-level run reaches a ``sof`` beat in the cycle of a closing
+       beat (``osd_demap`` unit document, section 7.2), which only the
+       unit test checks against the RTL. Three other rules of this revision
+       are reached at the top level by one test each, on the reduced build:
+       a sync in the cycle the search hold rises, which ``osd_ctx`` ignores
+       (``corner_edge_retry_hold``), an evaluation in flight that
+       ``osd_acq`` drops under the hold (``corner_edge_retry_eval``), a
+       miss mark dropped by the sync that ends the search
+       (``corner_edge_retry_mark``) and a pending apply-frequency of
+       ``osd_upd`` dropped at an entry to CMA (``corner_edge_retry_hold``).
+       A miss mark dropped by an ``hdr_shift``, a shift or miss under the
+       hold and a pending ``orth`` or ``shift_row`` dropped at an entry to
+       CMA are reached by no top-level run.
+     - The probe models count the rule hits, and every top-level run prints
+       them. A closing beat needs an open superframe, and in TRACK the beat
+       index of ``osd_tr`` steps by one from beat to beat (``osd_tr`` unit
+       document, section 13). The LAST beat of that superframe therefore
+       reaches stage 8 of ``osd_demap`` before the next ``sof`` beat and
+       ends it, so the two can meet only after a jump of the beat index,
+       which only a frame sync, a clear or an idle cycle makes, and none of
+       these occurs in TRACK. The case is taken as unreachable at the top
+       level. The chained model's readings of two cases that the unit
+       documents leave open, the gain update by the last beat of a cut
+       superframe's tail and a header report in the cycle of a search
+       restart, are listed in its README.

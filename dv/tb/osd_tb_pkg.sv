@@ -3297,9 +3297,9 @@ package osd_tb_pkg;
     //
     // With edge_mute the lane loses that many beats from the fifth beat of
     // the header one superframe earlier, so the first miss period finds no
-    // header and the retry's hold begins as the evaluations of the next
-    // header are in flight (edge_lead at or below -edge_mute). The attempt
-    // then fails on the retry word. With edge_expire the next attempt keeps
+    // header and, with edge_lead near -edge_mute - 2, the retry's hold
+    // rises as the next header is evaluated. The attempt then fails on the
+    // retry word. With edge_expire the next attempt keeps
     // its estimate unwritten until an ACQ_WINDOW of one round ends it, so its
     // apply-frequency is still pending at the CMA entry after the backoff.
     localparam real SYMBOL_RATE = 3.125e9;
