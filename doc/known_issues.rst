@@ -206,17 +206,19 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 34 min 24 s on eight cores in this revision's run on a
+     - CI took 29 min 11 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
-       144 minutes of CPU time, while a layout job shared the machine, and
-       1 h 14 min 48 s on two cores (``taskset -c 0,1``, 144 minutes of CPU
-       time), within the limit of 120 minutes. CI does not meet its aim of
-       half an hour on eight cores.
+       130 minutes of CPU time, and 1 h 14 min 48 s on two cores
+       (``taskset -c 0,1``, 144 minutes of CPU time, other jobs on the
+       other cores) on the tree before the last three edge-retry tests.
+       Both are within the limit of 120 minutes, and the eight-core run is
+       within the aim of half an hour by one minute only.
      - Compilation is most of the time. This revision added eight
-       default-build and ten reduced-build top-level tests. The earlier cuts
-       still hold: the slow-path files are compiled unoptimized, builds and
-       tests share one pool of job tokens, the equivalence proofs run
-       outside CI and one sweep build runs in ``make test-sweep``.
+       default-build and thirteen reduced-build top-level tests. The
+       earlier cuts still hold: the slow-path files are compiled
+       unoptimized, builds and tests share one pool of job tokens, the
+       equivalence proofs run outside CI and one sweep build runs in
+       ``make test-sweep``.
    * - 30
      - The requirement of a residual DGD of half a symbol at 100 ppm is
        met on 11 of the 12 lone acquisitions of its matrix on the RTL
