@@ -3304,6 +3304,24 @@ package osd_tb_pkg;
     // apply-frequency is still pending at the CMA entry after the backoff.
     localparam real SYMBOL_RATE = 3.125e9;
 
+    // Wait for context c to reach FOE, then give it no slot, reserved or
+    // spare, so its estimate stays unwritten
+    task park_in_foe(int c, bit [31:0] table_none, longint unsigned limit, string when,
+                     output bit parked);
+      do sample_state(c);
+      while (seen_state[c] != LOCK_FOE && vif.cycle < limit);
+      parked = seen_state[c] == LOCK_FOE;
+      if (!parked) begin
+        osd_log::fail($sformatf("edge_race: context %0d not in FOE%s (%s)", c, when,
+                                seen_state[c].name()));
+        return;
+      end
+      apb.write(osd_regmap::SLOT_TABLE0, table_none);
+      apb.write(osd_regmap::SLOT_TABLE1, table_none);
+      apb.write(osd_regmap::CAPS, 32'h0808_0808 & ~(32'h1f << 8 * c));
+      apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+    endtask
+
     task test_edge_race();
       int              c = 0;
       int              lead = 14;
@@ -3324,6 +3342,7 @@ package osd_tb_pkg;
       bit       [31:0] table_none;
       osd_lock_e       state;
       bit              framed;
+      bit              parked;
       void'($value$plusargs("edge_lead=%d", lead));
       void'($value$plusargs("edge_mute=%d", mute));
       expire = $test$plusargs("edge_expire");
@@ -3336,16 +3355,8 @@ package osd_tb_pkg;
 
       // no slot for the context from its FOE on
       limit = vif.cycle + symbol_cycles(65536);
-      do sample_state(c);
-      while (seen_state[c] != LOCK_FOE && vif.cycle < limit);
-      if (seen_state[c] != LOCK_FOE) begin
-        osd_log::fail($sformatf("edge_race: context %0d not in FOE (%s)", c, seen_state[c].name()));
-        return;
-      end
-      apb.write(osd_regmap::SLOT_TABLE0, table_none);
-      apb.write(osd_regmap::SLOT_TABLE1, table_none);
-      apb.write(osd_regmap::CAPS, 32'h0808_0808 & ~(32'h1f << 8 * c));
-      apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+      park_in_foe(c, table_none, limit, "", parked);
+      if (!parked) return;
 
       // the estimate, held back from the NCO
       do apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), word);
@@ -3421,17 +3432,8 @@ package osd_tb_pkg;
         apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), retry);
         $display("EDGE_RACE context %0d: %s in cycle %0d on word 0x%08h", c, seen_state[c].name(),
                  vif.cycle, retry);
-        do sample_state(c);
-        while (seen_state[c] != LOCK_FOE && vif.cycle < limit);
-        if (seen_state[c] != LOCK_FOE) begin
-          osd_log::fail($sformatf("edge_race: context %0d not in FOE after a failed attempt (%s)", c,
-                                  seen_state[c].name()));
-          return;
-        end
-        apb.write(osd_regmap::SLOT_TABLE0, table_none);
-        apb.write(osd_regmap::SLOT_TABLE1, table_none);
-        apb.write(osd_regmap::CAPS, 32'h0808_0808 & ~(32'h1f << 8 * c));
-        apb.write(osd_regmap::TABLE_APPLY, 32'h1);
+        park_in_foe(c, table_none, limit, " after a failed attempt", parked);
+        if (!parked) return;
         do apb.read(osd_regmap::ctx(c, osd_regmap::FOE_WORD), word);
         while (word == retry && vif.cycle < limit);
         read_state(c, state, framed);
