@@ -51,7 +51,8 @@ The unit testbenches are listed below. Each runs with ``make unit-<unit>``.
    * - ``unit-osd_demap``
      - P = 2, 4, 8
      - LLRs, framing, closing beats on clear and watchdog, status records,
-       SNR and short windows
+       SNR and short windows, frame-lock presets with no ``sof`` beat after
+       them, in and out of a tail
    * - ``unit-osd_upd``
      - NSC 2, 7 taps
      - slots, pairing with missing and old-epoch references, commands,

@@ -73,6 +73,7 @@ module osd_demap
   typedef struct packed {
     logic         valid;
     logic         sof;
+    logic         start;
     logic         last;
     logic         track;
     logic         framed;
@@ -90,23 +91,25 @@ module osd_demap
   // ---------------------------------------------------------------------------
   // Stage 0: control set, payload lanes, header matches, window
   // ---------------------------------------------------------------------------
-  dm_cfg_t                     cfg_q;
-  logic                        cfg_valid_q;
-  logic                        epoch_q;
-  dm_cfg_t                     cfg_use;
-  logic                        in_valid;
-  logic                        take;
-  logic    [     P-1:0]        payload;
-  logic    [       1:0][P-1:0] hdr_match;
-  logic                        win_open_q;
-  logic                        win_fresh_q;
-  logic    [ WIN_W-1:0]        win_count_q;
-  logic    [   WIN_W:0]        win_count_next;
-  logic                        in_win;
-  meta_t                       meta_in;
+  dm_cfg_t                         cfg_q;
+  logic                            cfg_valid_q;
+  logic                            epoch_q;
+  dm_cfg_t                         cfg_use;
+  logic                            in_valid;
+  logic                            take;
+  logic    [         P-1:0]        payload;
+  logic    [           1:0][P-1:0] hdr_match;
+  logic                            win_open_q;
+  logic                            win_fresh_q;
+  logic    [     WIN_W-1:0]        win_count_q;
+  logic    [       WIN_W:0]        win_count_next;
+  logic                            in_win;
+  logic    [BEAT_IDX_W-1:0]        prev_idx_q;
+  logic                            start;
+  meta_t                           meta_in;
 
-  logic    [GAIN_W-1:0]        gain;
-  logic    [GAIN_W-1:0]        gain_next;
+  logic    [    GAIN_W-1:0]        gain;
+  logic    [    GAIN_W-1:0]        gain_next;
 
   assign in_valid = cpr_beat.valid && !ctl.clear;
   assign take     = in_valid && (!cfg_valid_q || cpr_beat.tag.sof || (cpr_beat.tag.cfg_epoch != epoch_q));
@@ -185,10 +188,22 @@ module osd_demap
     end
   end
 
+  // Beginning of a count, also after the frame-lock preset
+  assign start = cpr_beat.tag.sof || (cpr_beat.tag.beat_idx != prev_idx_q + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_idx_q <= '0;
+    end else if (cpr_beat.valid) begin
+      prev_idx_q <= cpr_beat.tag.beat_idx;
+    end
+  end
+
   always_comb begin
     meta_in           = '0;
     meta_in.valid     = in_valid;
     meta_in.sof       = cpr_beat.tag.sof;
+    meta_in.start     = start;
     meta_in.last      = 32'(cpr_beat.tag.beat_idx) == LAST_BEAT;
     meta_in.track     = cpr_beat.tag.track;
     meta_in.framed    = cpr_beat.tag.framed;
@@ -487,12 +502,14 @@ module osd_demap
   logic                    out_cut;
   logic                    out_sent;
   logic                    open_d;
+  logic                    tail_now;
   logic                    tail_d;
   logic                    end_d;
 
   assign m7        = meta_q[7];
   assign beat7     = m7.valid && !ctl.clear;
   assign close_evt = ctl.clear || (wd_expired && !wd_q) || ctl.cma_entry;
+  assign tail_now  = tail_q && !(beat7 && m7.start);
   assign sf_snr    = $signed(sf_es_db - sf_ee_db);
   assign win_snr   = $signed(win_es_db - win_ee_db);
 
@@ -503,14 +520,14 @@ module osd_demap
     out_sent  = 1'b0;
     open_d    = open_q;
     end_d     = 1'b0;
-    tail_d    = tail_q && !(beat7 && m7.sof);
+    tail_d    = tail_now;
     if (open_q && close_evt) begin
       out_valid = 1'b1;
       out_last  = 1'b1;
       out_cut   = 1'b1;
       open_d    = 1'b0;
       end_d     = 1'b1;
-      tail_d    = !(beat7 && m7.sof);
+      tail_d    = !(beat7 && m7.start);
     end else if (beat7) begin
       if (open_q && m7.sof) begin
         out_valid = 1'b1;
@@ -531,7 +548,7 @@ module osd_demap
         open_d    = 1'b1;
       end else begin
         // The rest of a cut superframe ends nothing
-        end_d = m7.last && !tail_q;
+        end_d = m7.last && !tail_now;
       end
     end
   end
@@ -715,21 +732,27 @@ module osd_demap
   a_open_not_leaving :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q && ctl.lol |=> !open_q);
 
-  // a superframe ends once, so a sof beat reaches stage 8 between two ends
-  logic sof_seen_q;
+  // a superframe ends once, so a count begins between two ends
+  logic start8;
+  logic begun_q;
 
+  assign start8 = beat7 && m7.start;
+
+  // A clear that cuts nothing may drop the start beat of the superframe that ends next
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sof_seen_q <= 1'b1;
-    end else if (ctl.clear || (beat7 && m7.sof)) begin
-      sof_seen_q <= 1'b1;
+      begun_q <= 1'b1;
+    end else if (ctl.clear && !open_q) begin
+      begun_q <= 1'b1;
     end else if (end_d) begin
-      sof_seen_q <= 1'b0;
+      begun_q <= start8 && out_cut;
+    end else if (start8) begin
+      begun_q <= 1'b1;
     end
   end
 
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) end_d |-> sof_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n) end_d |-> begun_q || (start8 && !out_cut));
 
   a_cut_beat_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

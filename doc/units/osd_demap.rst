@@ -495,11 +495,14 @@ A superframe cut by a closing beat ends once. The beats of its rest that
 still arrive (after a loss of lock, or after the watchdog when the input
 returns) are tail beats. They are not sent and end nothing, so their beat
 with ``beat_idx = LAST`` gives no ``sf_closed`` and no status record. The
-tail ends with the next ``sof`` beat that reaches stage 8, which is treated
-by the rules above. When the beat whose place the closing beat takes (in
-stage 7 in cycle ``c``) is itself a ``sof`` beat and no clear drops it, the
-cut superframe has no tail, and that beat opens nothing. A clear neither
-ends a tail nor, unless it cuts a superframe, starts one.
+tail ends with the next beat that begins a count and reaches stage 8, which
+is treated by the rules above. A beat begins a count when it has ``sof`` set
+or when its ``beat_idx`` is not one more than that of the previous valid
+beat on ``cpr_beat``, as after the preset at frame lock. When
+the beat whose place the closing beat takes (in stage 7 in cycle ``c``)
+itself begins a count and no clear drops it, the cut superframe has no
+tail, and that beat opens nothing. A clear neither ends a tail nor, unless
+it cuts a superframe, starts one.
 
 7.3 Superframe end and events
 -----------------------------
@@ -575,7 +578,8 @@ that no LLR beat is sent while no superframe is open, that no
 superframe opens in a cycle with ``ctl.clear_pending`` or ``ctl.lol`` high
 or with ``ctl.state`` other than TRACK, that no superframe is open in the
 cycle after ``ctl.cma_entry``, that ``hdr_miss`` and ``snr_low`` are raised
-only for a framed superframe, that a superframe ends once (a ``sof`` beat
-reaches stage 8 between two ends, after reset or a clear the first end
-excepted), and that ``G`` changes only at the end of a hold cycle or of the
+only for a framed superframe, that a superframe ends once (between two
+ends a beat that begins a count, section 7.2, reaches stage 8, and it may
+make the second end itself, the first end after reset or after a clear that
+cuts nothing excepted), and that ``G`` changes only at the end of a hold cycle or of the
 stage 8 cycle of a beat with ``beat_idx = LAST``.

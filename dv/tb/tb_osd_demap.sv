@@ -107,7 +107,7 @@ module tb_osd_demap #(
 
   initial begin
     int unsigned seed = 1;
-    int          superframes = 6;
+    int          superframes = 7;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("superframes=%d", superframes));
     rng = new(64'(seed));
@@ -130,6 +130,8 @@ module tb_osd_demap #(
       bit cut;
       noise = rng.range(10, 120);
       cut   = sf == 2;
+      // frame-lock preset after the free-running LAST beat, so no sof beat follows
+      if (sf == 5) beat_idx = LAST / 2 + 3;
       do begin
         @(negedge clk);
         ctl.clear = 1'b0;
@@ -171,7 +173,8 @@ module tb_osd_demap #(
           end
           ctl.state = LOCK_CMA;
         end
-        if (sf == 4 && beat_idx == 0) ctl.state = LOCK_TRACK;
+        if (sf == 3 && beat_idx == LAST - 100 && ctl.state == LOCK_CMA) ctl.state = LOCK_SYNC;
+        if (sf == 5 && beat_idx == LAST - 20) ctl.state = LOCK_TRACK;
       end while (beat_idx != 0 || !cpr_beat.valid);
     end
     @(negedge clk);

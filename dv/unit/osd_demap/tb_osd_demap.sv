@@ -85,7 +85,7 @@ module tb_osd_demap_bench #(
 
   localparam int P = CFG.p;
   localparam int BEATS = 8192 / P;
-  localparam int MAXC = 200000;
+  localparam int MAXC = 260000;
 
   `include "osd_types.svh"
 
@@ -143,6 +143,7 @@ module tb_osd_demap_bench #(
     bit              valid;
     bit              dropped;
     bit              sof;
+    bit              start;
     bit              last;
     bit              track;
     bit              framed;
@@ -223,6 +224,7 @@ module tb_osd_demap_bench #(
   int            m_win_count;
   int            m_slip_count;
   int            slip_div = 300;
+  int            m_prev_idx;
   int            m_slip_vis    [MAXC];
 
   // stage 8 state
@@ -318,6 +320,7 @@ module tb_osd_demap_bench #(
         m_bound       = osd_demap_ref::bound(m_gain);
       end
       b.sof     = cpr_beat.tag.sof;
+      b.start   = cpr_beat.tag.sof || (cpr_beat.tag.beat_idx != 12'(m_prev_idx + 1));
       b.last    = cpr_beat.tag.beat_idx == BEATS - 1;
       b.track   = cpr_beat.tag.track;
       b.framed  = cpr_beat.tag.framed;
@@ -382,6 +385,7 @@ module tb_osd_demap_bench #(
         end
       end
     end
+    if (cpr_beat.valid) m_prev_idx = cpr_beat.tag.beat_idx;
     if (clr) begin
       m_win_open  = 0;
       m_win_fresh = 0;
@@ -497,15 +501,15 @@ module tb_osd_demap_bench #(
     out_cut = 0;
     out_sent = 0;
     end_d = 0;
-    // the rest of a cut superframe ends nothing until the next sof beat
-    if (beat7 && c7.sof) m_tail = 0;
+    // the rest of a cut superframe ends nothing until a count begins
+    if (beat7 && c7.start) m_tail = 0;
     if (m_open && close_evt) begin
       out_v = 1;
       out_last = 1;
       out_cut = 1;
       end_d = 1;
       m_open = 0;
-      m_tail = !(beat7 && c7.sof);
+      m_tail = !(beat7 && c7.start);
       n_tail++;
     end else if (beat7) begin
       if (m_open && c7.sof) begin
@@ -1032,6 +1036,76 @@ module tb_osd_demap_bench #(
       end
     end
 
+    // Frame-lock preset with no sof beat after it. A loss of lock cuts a
+    // sent superframe, the context reaches SYNC, the free-running LAST beat
+    // ends a superframe, and the preset count's LAST beat ends the next one
+    // in TRACK. Variant 1 leaves idle cycles before the preset and lands it
+    // on LAST, so that one beat begins and ends a superframe.
+    // Variant 2 presets inside the tail of the cut superframe, which then
+    // ends nothing, while the preset count ends once.
+    for (int variant = 0; variant < 3; variant++) begin
+      int records;
+      int records_track;
+      int tail_last_before;
+      int sof_before;
+      int cuts;
+      int lasts;
+      bit preset_done;
+      int idle;
+      while (!(llr_open && beat_idx == ((variant == 2) ? BEATS / 4 : BEATS / 2))) begin
+        @(negedge clk);
+        track_beat();
+      end
+      records          = 0;
+      records_track    = 0;
+      cuts             = 0;
+      lasts            = 0;
+      idle             = 0;
+      preset_done      = 1'b0;
+      tail_last_before = n_tail_last;
+      sof_before       = n_sof_sent;
+      for (int t = 0; t < 3 * BEATS + 100; t++) begin
+        bit preset_now;
+        @(negedge clk);
+        ctl.cma_entry = (t == 0);
+        if (t == 0) ctl.state = LOCK_CMA;
+        if (t == 40) ctl.state = LOCK_SYNC;
+        preset_now = !preset_done && ((variant == 2) ? (t == 60) : (lasts == 2));
+        if (preset_now && variant == 1 && idle < 12) begin
+          // idle cycles before the preset beat
+          idle++;
+          drive_beat(1'b0, 0);
+        end else begin
+          if (preset_now) begin
+            beat_idx    = (variant == 1) ? BEATS - 1 : BEATS / 2 + 3;
+            preset_done = 1'b1;
+          end
+          sf_track  = ctl.state == LOCK_TRACK;
+          sf_framed = preset_done;
+          if (beat_idx == BEATS - 1) lasts++;
+          drive_beat(1'b1, 40);
+        end
+        if (preset_done && (variant == 1 || beat_idx == BEATS - 20)) ctl.state = LOCK_TRACK;
+        #1;
+        cycle_end();
+        if (sts.tvalid) begin
+          records++;
+          if (sts.tdata.state == LOCK_TRACK) records_track++;
+        end
+        if (llr.tvalid && llr.tuser.cut) cuts++;
+        if (preset_done && llr_open) break;
+      end
+      if (records != ((variant == 2) ? 2 : 3) || records_track != 1 ||
+          cuts != 1 || n_tail_last != tail_last_before + ((variant == 2) ? 0 : 1) ||
+          n_sof_sent != sof_before + 1) begin
+        errors++;
+        $display(
+            "tb_osd_demap p=%0d: preset variant %0d status %0d in TRACK %0d cut %0d tail last %0d sof sent %0d",
+            P, variant, records, records_track, cuts, n_tail_last - tail_last_before,
+            n_sof_sent - sof_before);
+      end
+    end
+
     // drain
     for (int t = 0; t < 3000; t++) begin
       @(negedge clk);
@@ -1111,7 +1185,7 @@ module tb_osd_demap;
   );
 
   initial begin
-    repeat (190000) @(posedge clk);
+    repeat (250000) @(posedge clk);
     $fatal(1, "tb_osd_demap: timeout");
   end
 
