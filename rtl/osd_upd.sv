@@ -148,6 +148,9 @@ module osd_upd
   logic     [      IDX_W-1:0] issue_idx;
   logic                       issue_paired;
   logic     [NCO_EPOCH_W-1:0] issue_epoch;
+  logic                       issue_current;
+  logic     [    MAX_NSC-1:0] win_current;
+  logic     [    MAX_NSC-1:0] tap_change;
   logic                       read_active;
   logic     [      CTX_W-1:0] read_ctx;
   logic     [   CNT_W_SL-1:0] read_count;
@@ -160,25 +163,28 @@ module osd_upd
       .win_t   (win_t),
       .dd_ref_t(dd_ref_t)
   ) u_cap (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slot_start (sched.slot_start),
-      .next_valid (sched.next_valid),
-      .next_ctx   (sched.next_ctx),
-      .win        (win_all),
-      .dd_ref     (ref_all),
-      .clear      (clear_all),
-      .serve_bank (serve_bank),
-      .read_en    (issue_valid),
-      .read_bank  (slot_bank),
-      .read_idx   (issue_idx),
-      .read_active(read_active),
-      .read_ctx   (read_ctx),
-      .read_count (read_count),
-      .read_paired(issue_paired),
-      .read_epoch (issue_epoch),
-      .read_win   (read_win),
-      .read_ref   (issue_ref)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_start  (sched.slot_start),
+      .next_valid  (sched.next_valid),
+      .next_ctx    (sched.next_ctx),
+      .win         (win_all),
+      .win_current (win_current),
+      .tap_change  (tap_change),
+      .dd_ref      (ref_all),
+      .clear       (clear_all),
+      .serve_bank  (serve_bank),
+      .read_en     (issue_valid),
+      .read_bank   (slot_bank),
+      .read_idx    (issue_idx),
+      .read_active (read_active),
+      .read_ctx    (read_ctx),
+      .read_count  (read_count),
+      .read_paired (issue_paired),
+      .read_epoch  (issue_epoch),
+      .read_current(issue_current),
+      .read_win    (read_win),
+      .read_ref    (issue_ref)
   );
 
   // ---------------------------------------------------------------------------
@@ -246,6 +252,7 @@ module osd_upd
                      & issue_paired
                      & (issue_epoch == epoch_q[slot_ctx])
                      & (issue_mode != MODE_IDLE)
+                     & ((issue_mode != MODE_DD) | issue_current)
                      & ~clear_all[slot_ctx]
                      & ~(sched.slot_start & exec_any);
 
@@ -589,6 +596,60 @@ module osd_upd
   assign tr_ctl = tr_q;
 
   // ---------------------------------------------------------------------------
+  // Windows of the current taps
+  // ---------------------------------------------------------------------------
+  // A DD reference is a decision on the lane output, which uses the bank of
+  // its beat. After a command or a rotation the lane keeps the old bank until
+  // the next load, and a shifted row's old output is one symbol away from the
+  // engine's, so DD takes only windows whose bank tag names a later load.
+  for (genvar c = 0; c < MAX_NSC; c++) begin : g_current
+    if (c < NSC) begin : g_used
+      logic change_q;
+      logic stale_q;
+      logic armed_q;
+      logic bank_q;
+      logic bank_match;
+
+      assign tap_change[c] = exec[c] | rot_done[c];
+      assign bank_match = armed_q & (win[c].tag.bank == bank_q);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          change_q <= 1'b0;
+          stale_q  <= 1'b0;
+          armed_q  <= 1'b0;
+          bank_q   <= 1'b0;
+        end else if (clear_all[c]) begin
+          change_q <= 1'b0;
+          stale_q  <= 1'b0;
+          armed_q  <= 1'b0;
+          bank_q   <= 1'b0;
+        end else begin
+          change_q <= tap_change[c];
+          if (tap_change[c]) begin
+            stale_q <= 1'b1;
+            armed_q <= 1'b0;
+          end else if (stale_q) begin
+            // A load rounded after the last change goes to the inactive bank
+            if (load[c] && !change_q) begin
+              armed_q <= 1'b1;
+              bank_q  <= ~bank_rsp[c].active;
+            end
+            if (win[c].valid && bank_match) begin
+              stale_q <= 1'b0;
+            end
+          end
+        end
+      end
+
+      assign win_current[c] = ~tap_change[c] & (~stale_q | bank_match);
+    end else begin : g_none
+      assign tap_change[c]  = 1'b0;
+      assign win_current[c] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -632,6 +693,11 @@ module osd_upd
     assert property (@(posedge clk) disable iff (!rst_n) ctl_all[c].cma_entry |=> !pend_q[c].orth &&
       !pend_q[c].freq && (pend_q[c].shift_row == 2'b00));
   end
+
+  // DD takes only windows of a bank loaded after the last tap change
+  a_issue_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && (issue_mode == MODE_DD) |-> issue_current);
 
   // The issue stage tags every update with the slot owner
   a_issue_owner :

@@ -22,6 +22,8 @@ module osd_upd_cap
 
     // Lanes, padded to the context index range
     input win_t    [MAX_NSC-1:0] win,
+    input logic    [MAX_NSC-1:0] win_current,
+    input logic    [MAX_NSC-1:0] tap_change,
     input dd_ref_t [MAX_NSC-1:0] dd_ref,
     input logic    [MAX_NSC-1:0] clear,
 
@@ -35,6 +37,7 @@ module osd_upd_cap
     output logic [$clog2(CFG.slot_cycles + 1)-1:0] read_count,
     output logic read_paired,
     output logic [NCO_EPOCH_W-1:0] read_epoch,
+    output logic read_current,
     output osd_smp_t [1:0][1:0][CFG.ntaps-1:0] read_win,
     output osd_sym_t [1:0][1:0] read_ref
 );
@@ -177,6 +180,21 @@ module osd_upd_cap
     end
   end
 
+  // A tap change of a context makes every entry it has buffered stale
+  logic [NBANK-1:0][BUF_N-1:0] current_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      for (int unsigned i = 0; i < BUF_N; i++) begin
+        if (cap_we && (cap_bank == BANK_W'(b)) && (cap_count == CNT_W_SL'(i))) begin
+          current_q[b][i] <= win_current[cap_ctx];
+        end else if (tap_change[bank_ctx_q[b]]) begin
+          current_q[b][i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Window RAM, word {RAM bank, entry}
   // ---------------------------------------------------------------------------
@@ -228,6 +246,7 @@ module osd_upd_cap
   assign read_count  = bank_count_q[read_bank];
   assign read_paired = buf_q[read_bank][read_idx].paired;
   assign read_epoch  = buf_q[read_bank][read_idx].epoch;
+  assign read_current = current_q[read_bank][read_idx];
   assign read_ref    = buf_q[read_bank][read_idx].rref;
 
   // ---------------------------------------------------------------------------

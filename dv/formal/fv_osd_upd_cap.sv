@@ -22,6 +22,8 @@ module fv_osd_upd_cap
     input logic [MAX_NSC-1:0] win_valid,
     input logic [MAX_NSC-1:0][BEAT_IDX_W-1:0] win_beat,
     input logic [MAX_NSC-1:0][NCO_EPOCH_W-1:0] win_epoch,
+    input logic [MAX_NSC-1:0] win_current,
+    input logic [MAX_NSC-1:0] tap_change,
     input logic [MAX_NSC-1:0][2*2*7*2*SMP_W-1:0] win_data,
     input logic [MAX_NSC-1:0] ref_valid,
     input logic [MAX_NSC-1:0][BEAT_IDX_W-1:0] ref_beat,
@@ -35,6 +37,8 @@ module fv_osd_upd_cap
     input logic [BEAT_IDX_W-1:0] iso_ref_beat,
     input logic [NCO_EPOCH_W-1:0] iso_ref_epoch,
     input logic iso_clear,
+    input logic iso_win_current,
+    input logic iso_tap_change,
     input logic [$clog2(LEAD + 1)-1:0] read_bank,
     input logic [((SLOT_CYCLES > 1) ? $clog2(SLOT_CYCLES) : 1)-1:0] read_idx
 );
@@ -101,6 +105,8 @@ module fv_osd_upd_cap
   osd_dd_ref_t [  MAX_NSC-1:0]                               a_ref;
   osd_dd_ref_t [  MAX_NSC-1:0]                               b_ref;
   logic        [  MAX_NSC-1:0]                               b_clear;
+  logic        [  MAX_NSC-1:0]                               b_current;
+  logic        [  MAX_NSC-1:0]                               b_change;
 
   always_ff @(posedge clk) begin
     dly_valid_q[0] <= init_q ? '0 : win_valid;
@@ -141,6 +147,8 @@ module fv_osd_upd_cap
     b_win                    = a_win;
     b_ref                    = a_ref;
     b_clear                  = clear;
+    b_current                = win_current;
+    b_change                 = tap_change;
     b_win[ISO].valid         = iso_win_valid;
     b_win[ISO].tag.beat_idx  = iso_win_beat;
     b_win[ISO].tag.nco_epoch = iso_win_epoch;
@@ -148,6 +156,8 @@ module fv_osd_upd_cap
     b_ref[ISO].tag.beat_idx  = iso_ref_beat;
     b_ref[ISO].tag.nco_epoch = iso_ref_epoch;
     b_clear[ISO]             = iso_clear;
+    b_current[ISO]           = iso_win_current;
+    b_change[ISO]            = iso_tap_change;
   end
 
   // In-order windows, one beat after another on every lane, with at most one
@@ -203,7 +213,9 @@ module fv_osd_upd_cap
   logic                                           a_read_paired;
   logic                                           b_read_paired;
   logic     [NCO_EPOCH_W-1:0]                     a_read_epoch;
+  logic                                           a_read_current;
   logic     [NCO_EPOCH_W-1:0]                     b_read_epoch;
+  logic                                           b_read_current;
   osd_smp_t [            1:0][1:0][CFG.ntaps-1:0] a_read_win;
   osd_smp_t [            1:0][1:0][CFG.ntaps-1:0] b_read_win;
   osd_sym_t [            1:0][1:0]                a_read_ref;
@@ -220,6 +232,8 @@ module fv_osd_upd_cap
       .next_valid (next_valid),
       .next_ctx   (next_ctx),
       .win        (a_win),
+      .win_current(win_current),
+      .tap_change (tap_change),
       .dd_ref     (a_ref),
       .clear      (clear),
       .serve_bank (a_serve_bank),
@@ -231,6 +245,7 @@ module fv_osd_upd_cap
       .read_count (a_read_count),
       .read_paired(a_read_paired),
       .read_epoch (a_read_epoch),
+      .read_current(a_read_current),
       .read_win   (a_read_win),
       .read_ref   (a_read_ref)
   );
@@ -253,6 +268,8 @@ module fv_osd_upd_cap
         .next_valid (next_valid),
         .next_ctx   (next_ctx),
         .win        (b_win),
+        .win_current(b_current),
+        .tap_change (b_change),
         .dd_ref     (b_ref),
         .clear      (b_clear),
         .serve_bank (b_serve_bank),
@@ -264,6 +281,7 @@ module fv_osd_upd_cap
         .read_count (b_read_count),
         .read_paired(b_read_paired),
         .read_epoch (b_read_epoch),
+        .read_current(b_read_current),
         .read_win   (b_read_win),
         .read_ref   (b_read_ref)
     );
@@ -290,7 +308,8 @@ module fv_osd_upd_cap
     assert property (@(posedge clk) init_q || 32'(a_read_ctx) == ISO ||
       (a_read_active == b_read_active && a_read_count == b_read_count &&
        (32'(read_idx) >= 32'(a_read_count) || (a_read_paired == b_read_paired &&
-        a_read_epoch == b_read_epoch && (!a_read_paired || a_read_ref == b_read_ref)))));
+        a_read_epoch == b_read_epoch && a_read_current == b_read_current &&
+        (!a_read_paired || a_read_ref == b_read_ref)))));
 
     // Window of a valid entry, one cycle after its read
     logic read_check_q;
@@ -341,6 +360,7 @@ module fv_osd_upd_cap
           u_a.buf_q[b][i].epoch == u_b.buf_q[b][i].epoch &&
           u_a.buf_q[b][i].framed == u_b.buf_q[b][i].framed &&
           u_a.buf_q[b][i].paired == u_b.buf_q[b][i].paired &&
+          u_a.current_q[b][i] == u_b.current_q[b][i] &&
           (!u_a.buf_q[b][i].paired || u_a.buf_q[b][i].rref == u_b.buf_q[b][i].rref)));
       end
     end

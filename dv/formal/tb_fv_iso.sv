@@ -111,6 +111,8 @@ module tb_fv_iso;
   logic [             MAX_NSC-1:0][   BEAT_IDX_W-1:0] win_beat;
   logic [             MAX_NSC-1:0][   BEAT_IDX_W-1:0] rnd_beat;
   logic [             MAX_NSC-1:0][  NCO_EPOCH_W-1:0] win_epoch;
+  logic [             MAX_NSC-1:0]                    win_current;
+  logic [             MAX_NSC-1:0]                    tap_change;
   logic [             MAX_NSC-1:0][2*2*7*2*SMP_W-1:0] win_data;
   logic [             MAX_NSC-1:0]                    ref_valid;
   logic [             MAX_NSC-1:0][   BEAT_IDX_W-1:0] ref_beat;
@@ -124,6 +126,8 @@ module tb_fv_iso;
   logic [          BEAT_IDX_W-1:0]                    iso_ref_beat;
   logic [         NCO_EPOCH_W-1:0]                    iso_ref_epoch;
   logic                                               iso_clear;
+  logic                                               iso_win_current;
+  logic                                               iso_tap_change;
   logic [$clog2(CAP_LEAD + 1)-1:0]                    read_bank;
   logic [                     0:0]                    read_idx;
 
@@ -142,6 +146,8 @@ module tb_fv_iso;
         .win_valid    (win_valid),
         .win_beat     (m == 0 ? rnd_beat : win_beat),
         .win_epoch    (win_epoch),
+        .win_current  (win_current),
+        .tap_change   (tap_change),
         .win_data     (win_data),
         .ref_valid    (ref_valid),
         .ref_beat     (ref_beat),
@@ -155,6 +161,8 @@ module tb_fv_iso;
         .iso_ref_beat (iso_ref_beat),
         .iso_ref_epoch(iso_ref_epoch),
         .iso_clear    (iso_clear),
+        .iso_win_current(iso_win_current),
+        .iso_tap_change (iso_tap_change),
         .read_bank    (read_bank),
         .read_idx     (read_idx)
     );
@@ -209,6 +217,8 @@ module tb_fv_iso;
       end
       rnd_beat[c]  = next_beat[c] - BEAT_IDX_W'($urandom_range(4));
       win_epoch[c] = NCO_EPOCH_W'(chance(20));
+      win_current[c] = chance(900);
+      tap_change[c]  = chance(20);
       win_data[c]  = $bits(win_data[c])'(rnd());
       ref_valid[c] = chance(700);
       ref_beat[c]  = next_beat[c] - BEAT_IDX_W'($urandom_range(1, 6));
@@ -223,6 +233,8 @@ module tb_fv_iso;
     iso_ref_beat  = BEAT_IDX_W'($urandom_range(8));
     iso_ref_epoch = '0;
     iso_clear     = chance(50);
+    iso_win_current = chance(500);
+    iso_tap_change  = chance(100);
     read_bank     = 2'($urandom_range(CAP_LEAD));
     read_idx      = 1'($urandom());
   endtask
