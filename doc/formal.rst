@@ -54,8 +54,9 @@ Each harness holds reset in its first cycle and leaves ``rst_n`` free
 afterwards. The isolation miters drive both copies with the same inputs,
 except that every input of the isolated context ``ISO`` (configuration,
 soft reset request, lane events, engine report, frame sync, header results
-and singularity result in ``osd_ctx``, and clear, window and reference in
-``osd_upd_cap``) is a separate free input for the second copy. A clear, a
+and singularity result in ``osd_ctx``, and clear, window, current flag,
+tap change and reference in ``osd_upd_cap``) is a separate free input for
+the second copy. A clear, a
 disable, a reset or any other behaviour of ``ISO`` is therefore covered.
 The miter tasks read the RTL with ``SYNTHESIS`` defined, which leaves out
 the units' own simulation checks.
@@ -245,7 +246,8 @@ service must be independent of the others.
 
 Task ``iso`` proves, for every slot buffer whose context is not ``ISO``,
 that its active flag, entry count, and every entry below the count (window,
-``beat_idx``, ``nco_epoch``, paired flag, and reference once paired) are
+``beat_idx``, ``nco_epoch``, paired flag, current flag, and reference once
+paired) are
 equal in both copies (``a_iso_bank``, ``a_iso_entry``), as is the read port
 for such a buffer (``a_iso_read``). The bank pointer, the capture context
 and the buffer contexts are equal (``a_iso_ptr``), and so is the capture

@@ -509,7 +509,11 @@ decision on, tagged with context, ``beat_idx`` and ``nco_epoch``, and pairs
 each with the reference of the same beat from ``osd_cpr``. An entry without
 its partner, or from an old NCO epoch, is dropped and no update is made in
 that cycle. The pairing latency is the number of cycles from a window
-export to the reference export of the same beat.
+export to the reference export of the same beat. A decision-directed
+update also needs a window whose beat ``osd_mimo`` equalized with taps
+loaded after the last command or apply-frequency rotation of the context,
+which the engine tells by the window's bank tag (``osd_upd`` unit
+document, section 7.5).
 
 10 Control and registers
 ========================

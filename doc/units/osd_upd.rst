@@ -123,7 +123,7 @@ driven from a register.
    * - ``win[c]``
      - in
      - ``win_t``
-     - symbol windows ``[pick][pol][tap]``
+     - symbol windows ``[pick][pol][tap]`` and the bank tag
    * - ``dd_ref[c]``
      - in
      - ``dd_ref_t``
@@ -135,7 +135,7 @@ driven from a register.
    * - ``bank_rsp[c]``
      - in
      - ``bank_rsp_t``
-     - ``load_ok``
+     - ``load_ok``, ``active``
    * - ``tr_ctl[c]``
      - out
      - ``osd_tr_ctl_t``
@@ -220,7 +220,7 @@ every cycle of slot ``m`` (``SC`` cycles from the cycle with
 ``sched.slot_start``), when ``sched.next_valid`` was high at that slot's
 start, a valid ``win[d]`` of the decided owner ``d = sched.next_ctx`` is
 stored as the next buffer entry of slot ``m + LEAD``, with its
-``beat_idx`` and ``nco_epoch``. At most ``SC`` entries are stored per slot,
+``beat_idx``, its ``nco_epoch`` and whether it is current (section 7.5). At most ``SC`` entries are stored per slot,
 one per cycle, so the buffer of a slot cannot overflow. No window is stored
 in a cycle with ``ctl[d].clear`` high, and a clear of ``d`` stops the
 capture for the rest of the slot. Windows of other
@@ -381,6 +381,7 @@ slot's buffer when all of the following hold:
 * entry ``i`` exists, is paired and has ``nco_epoch == E[c]`` in cycle
   ``T + i``,
 * ``ctl[c].mode`` is not IDLE and ``ctl[c].clear`` is low in cycle ``T + i``,
+* ``ctl[c].mode`` is not DD in cycle ``T + i``, or entry ``i`` is current,
 * ``i > 0`` or no command executes at ``T``.
 
 Otherwise the cycle makes no update. The mode, ``mod16`` and the step of the
@@ -681,6 +682,55 @@ so this rotation keeps the equalizer matched to the new word. In ``T + 5``
 ``tr_ctl[c].nco_wr`` is high for one cycle with ``nco_word = F``, together
 with ``rpt[c].freq_done`` and ``rpt[c].cmd_done``.
 
+7.5 Windows after a tap change
+------------------------------
+
+A DD error compares the engine's output with ``dd_ref``, a decision on the
+lane's output of the same beat, and ``osd_mimo`` formed that output with
+the bank its beat used. A command or an apply-frequency rotation rewrites
+the master taps at once, but the lane keeps its old bank up to the swap
+after the next load, and the windows of the next ``LEAD`` slots are
+already captured. After a row shift the old bank places the shifted row's
+output one symbol away from the engine's, so its references belong to the
+neighbouring symbols, and DD updates from those windows pull the row back
+to its old place and shrink its main tap. Each entry therefore records
+whether its window is current, and DD takes only current entries (section
+5.1). CMA and RDE form their error from the engine's own output and take
+every entry.
+
+A tap change of ``c`` occurs in a cycle in which a command of ``c``
+executes (section 7.2) and in the cycle ``T + 4`` in which a rotation
+writes the taps of ``c`` (section 7.4). Each context has a stale flag
+``S[c]``, an armed flag ``A[c]`` and a bank bit ``B[c]``, all zero after
+reset and after ``ctl[c].clear``. At the end of every cycle ``t`` they are
+updated as below.
+
+* A tap change of ``c`` in ``t`` sets ``S[c]`` and clears ``A[c]``.
+* Without a tap change of ``c`` in ``t`` or ``t - 1`` and with ``S[c]``
+  set, a load of ``c`` in ``t`` (``bank_req[c].load`` high) sets ``A[c]``
+  and takes ``B[c] = !bank_rsp[c].active``, the bank being loaded. The
+  taps of a load made in ``t`` were rounded in ``t - 1``, so they hold
+  every tap change up to ``t - 2``.
+* Without a tap change of ``c`` in ``t`` and with ``S[c]`` and ``A[c]``
+  set, a valid ``win[c]`` with ``tag.bank == B[c]`` clears ``S[c]``. It is
+  compared with the values visible in ``t``, also in a cycle with a load.
+
+A valid ``win[c]`` in cycle ``t`` is current when no tap change of ``c``
+occurs in ``t`` and either ``S[c]`` is clear or ``A[c]`` is set and
+``tag.bank == B[c]``, with the values visible in ``t``. A tap change of
+``c`` in ``t`` also makes every entry then buffered for ``c`` not current
+from ``t + 1`` on.
+
+The swap follows its load in the next cycle, and ``osd_mimo`` gives bank
+``B[c]`` to every beat that enters its butterfly after the swap and shows
+the window one cycle after the entry (``osd_mimo`` unit document, sections
+5 and 6). Beats that used ``B[c]`` before had entered before the previous
+swap of ``c``, at least ``SC`` cycles earlier, so their windows have
+already left. The first window with ``tag.bank == B[c]`` after the load
+therefore comes from the new taps, and so does every later window. A
+later load while ``S[c]`` is still set moves ``B[c]`` to its own bank,
+which keeps the rule true when no window arrives between two loads.
+
 8 Post-slot work
 ================
 
@@ -812,8 +862,8 @@ section 8.3.
 ``ctl[c].clear`` in cycle ``t`` sets every master tap of ``c`` to zero at
 the end of ``t``, drops the updates, buffered windows (including the
 capture in progress for ``c``), pending commands, rotation and post-slot
-work of ``c``, and zeroes ``E[c]``, ``W[c]``, ``EN[c]``, the landed count
-and the held report of ``c``. Nothing of another context changes. Reset has
+work of ``c``, and zeroes ``E[c]``, ``W[c]``, ``EN[c]``, the landed count,
+``S[c]``, ``A[c]``, ``B[c]`` and the held report of ``c``. Nothing of another context changes. Reset has
 the same effect on every context.
 
 10 Assertions
@@ -833,6 +883,8 @@ The module carries the assertions below.
        ``c``, a command of ``c``, a rotation of ``c`` or a clear of ``c``
    * - ``a_issue_owner``
      - an update is issued only in an owned slot for its owner
+   * - ``a_issue_current``
+     - a DD update is issued only from a current entry
    * - ``a_no_land_cleared``
      - no update of ``c`` lands within ``L`` cycles after a clear of ``c``
    * - ``a_load_ok``
