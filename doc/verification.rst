@@ -55,8 +55,9 @@ The unit testbenches are listed below. Each runs with ``make unit-<unit>``.
    * - ``unit-osd_upd``
      - NSC 2, 7 taps
      - slots, pairing with missing and old-epoch references, commands,
-       clears in mid-slot, post-slot loads, swaps and reports, CMA and DD
-       convergence
+       clears in mid-slot, post-slot loads, swaps and reports, windows of
+       the lane's old bank after a tap change, CMA and DD convergence, DD
+       through a row shift with references sliced from the lane's bank
    * - ``unit-osd_acq``
      - NSC 2, P = 8
      - header search with swap, quadrants and a one-symbol shift, frequency

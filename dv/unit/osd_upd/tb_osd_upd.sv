@@ -135,6 +135,7 @@ module tb_osd_upd;
     int     beat;
     int     epoch;
     bit     paired;
+    bit     current;
     longint xr     [2][2] [N];
     longint xi     [2][2] [N];
     longint rr     [2][2];
@@ -188,6 +189,11 @@ module tb_osd_upd;
     int                        landed         [NSC];
     bit                        p_init         [NSC];
     bit                        parity         [NSC];
+    bit                        active         [NSC];
+    bit                        stale          [NSC];
+    bit                        armed          [NSC];
+    bit                        fresh_bank     [NSC];
+    bit                        change_prev    [NSC];
     bit                        p_orth         [NSC];
     bit                        p_freq         [NSC];
     bit           [1:0]        p_shift        [NSC];
@@ -206,6 +212,8 @@ module tb_osd_upd;
     int                        rows_delayed;
     int                        n_cma_drops;
     int                        rows_advanced;
+    int                        n_dd_stale;
+    int                        n_fresh;
 
     // Registered outputs, visible in the next cycle
     osd_upd_rpt_t              rpt_o          [NSC];
@@ -235,6 +243,11 @@ module tb_osd_upd;
         p_freq[c]  = 0;
         p_shift[c] = 0;
         p_word[c]  = 0;
+        active[c]  = 0;
+        stale[c]   = 0;
+        armed[c]   = 0;
+        fresh_bank[c]  = 0;
+        change_prev[c] = 0;
         rpt_o[c]   = '0;
         tr_o[c]    = '0;
         swap_o[c]  = 0;
@@ -253,6 +266,8 @@ module tb_osd_upd;
       rows_delayed = 0;
       n_cma_drops = 0;
       rows_advanced = 0;
+      n_dd_stale = 0;
+      n_fresh = 0;
     endfunction
 
     // One update, section 6
@@ -361,6 +376,7 @@ module tb_osd_upd;
       rot_op  rot_w    [NSC];
       bit     rpt_now  [NSC];
       post_ev rpt_ev   [NSC];
+      bit     tap_change[NSC];
 
       for (int c = 0; c < NSC; c++) begin
         clr[c]       = ctl_in[c].clear;
@@ -416,6 +432,7 @@ module tb_osd_upd;
         c = slot_ctx;
         if (serve.active && serve.ctx == c && slot_i < serve.entry.size()
             && serve.entry[slot_i].paired && serve.entry[slot_i].epoch == epoch[c]
+            && (ctl_in[c].mode != MODE_DD || serve.entry[slot_i].current)
             && ctl_in[c].mode != MODE_IDLE && !clr[c] && !(slot_i == 0 && exec[c])) begin
           flight     u;
           osd_mode_e m;
@@ -429,6 +446,10 @@ module tb_osd_upd;
           fl.push_back(u);
           issue = 1;
           updates_issued++;
+        end else if (serve.active && serve.ctx == c && slot_i < serve.entry.size()
+                     && serve.entry[slot_i].paired && ctl_in[c].mode == MODE_DD
+                     && !serve.entry[slot_i].current) begin
+          n_dd_stale++;
         end
       end
 
@@ -716,6 +737,9 @@ module tb_osd_upd;
         end
       end
 
+      // Tap changes of the cycle, section 7.5
+      for (int c = 0; c < NSC; c++) tap_change[c] = !clr[c] && (exec[c] || rot_write[c]);
+
       // Pairing against the records as they were at the start of the cycle
       foreach (recs[j]) begin
         cap_rec r;
@@ -744,6 +768,8 @@ module tb_osd_upd;
         e.beat = win_in[cap.ctx].tag.beat_idx;
         e.epoch = win_in[cap.ctx].tag.nco_epoch;
         e.paired = 0;
+        e.current = !tap_change[cap.ctx] && (!stale[cap.ctx] || (armed[cap.ctx]
+                    && win_in[cap.ctx].tag.bank == fresh_bank[cap.ctx]));
         for (int q = 0; q < 2; q++) begin
           for (int i = 0; i < 2; i++) begin
             for (int k = 0; k < N; k++) begin
@@ -753,6 +779,38 @@ module tb_osd_upd;
           end
         end
         cap.entry.push_back(e);
+      end
+
+      // Stale flag, armed flag and bank of the current taps
+      for (int c = 0; c < NSC; c++) begin
+        bit match;
+        match = armed[c] && win_in[c].tag.bank == fresh_bank[c];
+        if (clr[c]) begin
+          stale[c]       = 0;
+          armed[c]       = 0;
+          fresh_bank[c]  = 0;
+          change_prev[c] = 0;
+          continue;
+        end
+        if (tap_change[c]) begin
+          stale[c] = 1;
+          armed[c] = 0;
+          foreach (recs[j]) begin
+            if (recs[j].ctx == c) begin
+              foreach (recs[j].entry[i]) recs[j].entry[i].current = 0;
+            end
+          end
+        end else if (stale[c]) begin
+          if (load_c[c] && !change_prev[c]) begin
+            armed[c]      = 1;
+            fresh_bank[c] = !active[c];
+          end
+          if (win_in[c].valid && match) begin
+            stale[c] = 0;
+            n_fresh++;
+          end
+        end
+        change_prev[c] = tap_change[c];
       end
 
       // Clear drops buffered windows and the capture in progress
@@ -792,7 +850,9 @@ module tb_osd_upd;
     int        p_load_ok;  // percent of cycles with load_ok
     int        sample_amp;
     bit        directed;  // convergence runs: channel samples and ideal references
+    bit        bank_refs;  // directed references sliced from the lane bank output
     bit        init_once;  // one init command at the first cycle
+    bit  [1:0] shift_once;  // one shift_row command of only_ctx at the next cycle
     int        only_ctx;
 
     // State
@@ -804,6 +864,14 @@ module tb_osd_upd;
     longint    epoch_due                                                           [NSC] [$];
     ref_item_t refs                                                                [NSC] [$];
     osd_mode_e mode                                                                [NSC];
+
+    // Lane banks as osd_mimo keeps them: load into the inactive bank, swap,
+    // and the bank of a window is the one active when its beat entered
+    bit        active                                                              [NSC];
+    bit        rsp_active                                                          [NSC];
+    bit        entry_bank                                                          [NSC];
+    int        bank_re                                                             [NSC] [2][4][N];
+    int        bank_im                                                             [NSC] [2][4][N];
 
     // Directed channel
     real       h_re                                                                [  2] [2];
@@ -820,9 +888,45 @@ module tb_osd_upd;
         lane_epoch[c] = 0;
         mode[c]       = MODE_CMA;
       end
-      directed  = 0;
-      init_once = 0;
-      only_ctx  = 0;
+      directed   = 0;
+      bank_refs  = 0;
+      init_once  = 0;
+      shift_once = 0;
+      only_ctx   = 0;
+      for (int c = 0; c < NSC; c++) clear_banks(c);
+    endfunction
+
+    function void clear_banks(input int c);
+      active[c]     = 0;
+      rsp_active[c] = 0;
+      entry_bank[c] = 0;
+      for (int b = 0; b < 2; b++) begin
+        for (int f = 0; f < 4; f++) begin
+          for (int k = 0; k < N; k++) begin
+            bank_re[c][b][f][k] = 0;
+            bank_im[c][b][f][k] = 0;
+          end
+        end
+      end
+    endfunction
+
+    // A load writes the bank that is inactive in its cycle
+    function void load_bank(input int c, input osd_tap_t [3:0][N-1:0] taps);
+      for (int f = 0; f < 4; f++) begin
+        for (int k = 0; k < N; k++) begin
+          bank_re[c][!rsp_active[c]][f][k] = int'(taps[f][k].re);
+          bank_im[c][!rsp_active[c]][f][k] = int'(taps[f][k].im);
+        end
+      end
+    endfunction
+
+    // Nearest constellation level of one dimension at D = 128
+    function int slice(input int value, input bit mod16);
+      if (!mod16) return (value >= 0) ? 384 : -384;
+      if (value >= 256) return 384;
+      if (value >= 0) return 128;
+      if (value >= -256) return -128;
+      return -384;
     endfunction
 
     function int level(input bit mod16);
@@ -877,7 +981,7 @@ module tb_osd_upd;
     function void drive(ref osd_sched_t s, ref osd_ctx_ctl_t ctl_o[NSC],
                         ref osd_ctx_cfg_t cfg_o[NSC], ref osd_cmd_t cmd_o[NSC],
                         ref osd_win_t win_o[NSC], ref osd_dd_ref_t ref_o[NSC], ref bit load_ok[NSC],
-                        input bit nco_wr[NSC]);
+                        input bit nco_wr[NSC], input bit swap_seen[NSC]);
       s = '0;
       if (cycle % SC == 0) begin
         int nv;
@@ -937,6 +1041,10 @@ module tb_osd_upd;
           cmd_o[c].init = 1;
           init_once     = 0;
         end
+        if (shift_once != 0 && c == only_ctx) begin
+          cmd_o[c].shift_row = shift_once;
+          shift_once         = 0;
+        end
         ctl_o[c].mode = mode[c];
         ctl_o[c].state = LOCK_CMA;
         load_ok[c] = ($urandom_range(99) < p_load_ok);
@@ -961,6 +1069,7 @@ module tb_osd_upd;
           win_o[c].tag.beat_idx  = 12'(beat[c]);
           win_o[c].tag.sof       = (beat[c] == 0);
           win_o[c].tag.nco_epoch = 3'(lane_epoch[c]);
+          win_o[c].tag.bank      = entry_bank[c];
           for (int q = 0; q < 2; q++) begin
             int j;
             j = (beat[c] % (P / 2)) + q * (P / 2);
@@ -977,15 +1086,42 @@ module tb_osd_upd;
                 win_o[c].win[q][pol][k].re = 10'(sr);
                 win_o[c].win[q][pol][k].im = 10'(si);
               end
-              if (directed) begin
+              if (directed && !bank_refs) begin
                 int n;
                 n = beat[c] * P + j - C / 2;
                 ensure_symbols(n < 0 ? 0 : n);
                 item.rr[q][pol] = (n < 0) ? 0 : sym_re[pol][n];
                 item.ri[q][pol] = (n < 0) ? 0 : sym_im[pol][n];
-              end else begin
+              end else if (!directed) begin
                 item.rr[q][pol] = $urandom_range(800) - 400;
                 item.ri[q][pol] = $urandom_range(800) - 400;
+              end
+            end
+          end
+          // The lane's decision on its own output of this beat
+          if (directed && bank_refs) begin
+            for (int q = 0; q < 2; q++) begin
+              for (int o = 0; o < 2; o++) begin
+                longint ar;
+                longint ai;
+                ar = 0;
+                ai = 0;
+                for (int pol = 0; pol < 2; pol++) begin
+                  for (int k = 0; k < N; k++) begin
+                    longint hr;
+                    longint hi;
+                    longint xr;
+                    longint xi;
+                    hr = bank_re[c][entry_bank[c]][2*o+pol][k];
+                    hi = bank_im[c][entry_bank[c]][2*o+pol][k];
+                    xr = longint'($signed(win_o[c].win[q][pol][k].re));
+                    xi = longint'($signed(win_o[c].win[q][pol][k].im));
+                    ar += hr * xr - hi * xi;
+                    ai += hr * xi + hi * xr;
+                  end
+                end
+                item.rr[q][o] = slice(int'(sat((ar + 128) >>> 8, 12)), mod16_dir);
+                item.ri[q][o] = slice(int'(sat((ai + 128) >>> 8, 12)), mod16_dir);
               end
             end
           end
@@ -1012,6 +1148,18 @@ module tb_osd_upd;
               ref_o[c].ref_rot[q][pol].im = 12'(item.ri[q][pol]);
             end
           end
+        end
+
+        // Bank of this cycle, then the swap and the clear at its end
+        if (ctl_o[c].clear) begin
+          bit held;
+          held = active[c];
+          clear_banks(c);
+          rsp_active[c] = held;
+        end else begin
+          rsp_active[c] = active[c];
+          entry_bank[c] = active[c];
+          if (swap_seen[c]) active[c] = !active[c];
         end
       end
       cycle++;
@@ -1041,6 +1189,7 @@ module tb_osd_upd;
   osd_dd_ref_t               ref_in         [NSC];
   bit                        load_ok_in     [NSC];
   bit                        nco_wr_seen    [NSC];
+  bit                        swap_seen      [NSC];
 
   task automatic check(input string what, input longint got, input longint exp);
     if (got != exp) begin
@@ -1054,7 +1203,10 @@ module tb_osd_upd;
   task automatic run_cycles(input int cycles);
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
-      for (int c = 0; c < NSC; c++) nco_wr_seen[c] = tr_ctl[c].nco_wr;
+      for (int c = 0; c < NSC; c++) begin
+        nco_wr_seen[c] = tr_ctl[c].nco_wr;
+        swap_seen[c]   = bank_req[c].swap;
+      end
 
       // Registered outputs against the model
       for (int c = 0; c < NSC; c++) begin
@@ -1082,7 +1234,7 @@ module tb_osd_upd;
         if (rpt[c].freq_done) freq_done_seen++;
       end
 
-      gen.drive(s_in, ctl_in, cfg_in, cmd_in, win_in, ref_in, load_ok_in, nco_wr_seen);
+      gen.drive(s_in, ctl_in, cfg_in, cmd_in, win_in, ref_in, load_ok_in, nco_wr_seen, swap_seen);
       sched = s_in;
       for (int c = 0; c < NSC; c++) begin
         ctl[c]              = ctl_in[c];
@@ -1092,6 +1244,8 @@ module tb_osd_upd;
         dd_ref[c]           = ref_in[c];
         bank_rsp[c]         = '0;
         bank_rsp[c].load_ok = load_ok_in[c];
+        bank_rsp[c].active  = gen.rsp_active[c];
+        model.active[c]     = gen.rsp_active[c];
         // The parity changes at random, as at any CMA entry of the lane
         if ($urandom_range(63) == 0) ted_parity[c] = ~ted_parity[c];
         model.parity[c] = ted_parity[c];
@@ -1103,6 +1257,7 @@ module tb_osd_upd;
         if (model.load_c[c] && bank_req[c].load) begin
           loads_seen++;
           last_load[c] = bank_req[c].taps;
+          gen.load_bank(c, bank_req[c].taps);
           for (int f = 0; f < 4; f++) begin
             for (int k = 0; k < N; k++) begin
               check($sformatf("taps[%0d][%0d][%0d]", c, f, k), longint'(bank_req[c].taps[f][k]),
@@ -1320,6 +1475,36 @@ module tb_osd_upd;
     return 10.0 * $log10(sig / (err + 1.0e-9));
   endfunction
 
+  // DD from the centre spike on a 16QAM channel that mixes the polarizations,
+  // context 0 alone, with ideal references
+  task automatic dd_converge();
+    real th;
+    real ph;
+    do_reset();
+    gen.directed            = 1;
+    gen.only_ctx            = 0;
+    gen.p_beat              = 100;
+    gen.p_load_ok           = 100;
+    gen.mod16_dir           = 1;
+    gen.scale               = 0.2;
+    th                      = 0.5;
+    ph                      = 0.3;
+    gen.h_re[0][0]          = $cos(th);
+    gen.h_im[0][0]          = 0.0;
+    gen.h_re[0][1]          = -$sin(th) * $cos(ph);
+    gen.h_im[0][1]          = -$sin(th) * $sin(ph);
+    gen.h_re[1][0]          = $sin(th) * $cos(ph);
+    gen.h_im[1][0]          = -$sin(th) * $sin(ph);
+    gen.h_re[1][1]          = $cos(th);
+    gen.h_im[1][1]          = 0.0;
+    gen.mode[0]             = MODE_DD;
+    cfg_in[0].mod16         = 1;
+    cfg_in[0].step_dd       = 5'd8;
+    cfg_in[0].step_dd_16qam = 5'd8;
+    gen.init_once           = 1;
+    run_cycles(6000);
+  endtask
+
   initial begin
     int  cma_step;
     int  cma_cycles;
@@ -1362,6 +1547,8 @@ module tb_osd_upd;
         freq_done_seen, errors);
     $display("random: %0d rows delayed, %0d rows advanced, %0d commands dropped at an entry to CMA",
              model.rows_delayed, model.rows_advanced, model.n_cma_drops);
+    $display("random: %0d DD updates refused on stale windows, %0d returns to current windows",
+             model.n_dd_stale, model.n_fresh);
     $display("random: spread flags 00 %0d, 01 %0d, 10 %0d, 11 %0d", spread_seen[0],
              spread_seen[1], spread_seen[2], spread_seen[3]);
     if (spread_seen[0] < 20 || spread_seen[1] + spread_seen[2] + spread_seen[3] < 20) begin
@@ -1369,40 +1556,17 @@ module tb_osd_upd;
       errors++;
     end
     if (model.updates_issued < 1000 || slot_done_seen < 500 || freq_done_seen < 5
-        || model.rows_delayed < 5 || model.rows_advanced < 5 || model.n_cma_drops < 5) begin
+        || model.rows_delayed < 5 || model.rows_advanced < 5 || model.n_cma_drops < 5
+        || model.n_dd_stale < 20 || model.n_fresh < 20) begin
       $display("random run made too little traffic");
       errors++;
     end
 
     // DD convergence from the centre spike toward the inverse channel
     begin
-      real    th;
-      real    ph;
       longint first_e;
       longint last_e;
-      do_reset();
-      gen.directed            = 1;
-      gen.only_ctx            = 0;
-      gen.p_beat              = 100;
-      gen.p_load_ok           = 100;
-      gen.mod16_dir           = 1;
-      gen.scale               = 0.2;
-      th                      = 0.5;
-      ph                      = 0.3;
-      gen.h_re[0][0]          = $cos(th);
-      gen.h_im[0][0]          = 0.0;
-      gen.h_re[0][1]          = -$sin(th) * $cos(ph);
-      gen.h_im[0][1]          = -$sin(th) * $sin(ph);
-      gen.h_re[1][0]          = $sin(th) * $cos(ph);
-      gen.h_im[1][0]          = -$sin(th) * $sin(ph);
-      gen.h_re[1][1]          = $cos(th);
-      gen.h_im[1][1]          = 0.0;
-      gen.mode[0]             = MODE_DD;
-      cfg_in[0].mod16         = 1;
-      cfg_in[0].step_dd       = 5'd8;
-      cfg_in[0].step_dd_16qam = 5'd8;
-      gen.init_once           = 1;
-      run_cycles(6000);
+      dd_converge();
       first_e = 0;
       foreach (energy_trace[0][j]) if (energy_trace[0][j] > first_e) first_e = energy_trace[0][j];
       last_e = energy_trace[0][$];
@@ -1414,6 +1578,41 @@ module tb_osd_upd;
       $display("dd: output SNR of the loaded 12-bit taps %f dB", snr);
       if (snr < 30.0 || last_e * 100 > first_e) begin
         $display("dd convergence failed");
+        errors++;
+      end
+    end
+
+    // DD through a row shift, with the references sliced from the lane's own
+    // bank output as osd_cpr gives them. The shifted row must keep its taps.
+    begin
+      int     shift_at;
+      longint settled_e;
+      longint peak_e;
+      real    main_before;
+      real    main_after;
+      dd_converge();
+      gen.bank_refs = 1;
+      run_cycles(1000);
+      settled_e = 0;
+      for (int j = energy_trace[0].size() - 8; j < energy_trace[0].size(); j++) begin
+        if (energy_trace[0][j] > settled_e) settled_e = energy_trace[0][j];
+      end
+      main_before = $sqrt(tap_real(0, 3, C, 0) ** 2 + tap_real(0, 3, C, 1) ** 2);
+      shift_at = energy_trace[0].size();
+      gen.shift_once = 2'b10;
+      run_cycles(3000);
+      peak_e = 0;
+      for (int j = shift_at; j < energy_trace[0].size(); j++) begin
+        if (energy_trace[0][j] > peak_e) peak_e = energy_trace[0][j];
+      end
+      main_after = $sqrt(tap_real(0, 3, C + 2, 0) ** 2 + tap_real(0, 3, C + 2, 1) ** 2);
+      $display("shift: %0d rows delayed, energy %0d before, peak %0d after, yy main tap %f -> %f",
+               model.rows_delayed, settled_e, peak_e, main_before, main_after);
+      // Only the taps shifted out of the span are lost, which costs an energy
+      // of 41 here. Stale references put it near 19,000.
+      if (model.rows_delayed != 1 || peak_e > settled_e + 256
+          || main_after < 0.97 * main_before) begin
+        $display("shift: DD did not keep the shifted row");
         errors++;
       end
     end
