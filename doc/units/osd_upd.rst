@@ -340,10 +340,12 @@ it is written, so the model asserts that this never happens.
 The flip-flops of the engine at the default build are listed below. The
 80-word RAM figures are the ``$dff`` bits of a Yosys elaboration of
 ``osd_upd`` with ``proc``, ``flatten``, ``opt`` and ``memory -nomap``, so the
-window RAM is counted as memory. The 64-word figures are derived from them
-by adding the 899 bits of the write register (880 data, 6 address, 1
-enable), the RAM bank of every tag bank (10) and the RAM bank pointer (2),
-and by removing 16 words of RAM. They were not elaborated again. Neither
+window RAM is counted as memory, and they do not hold the current flags
+of section 7.5. The 64-word figures are derived from them by adding the
+899 bits of the write register (880 data, 6 address, 1 enable), the RAM
+bank of every tag bank (10), the RAM bank pointer (2) and the 96 bits of
+the current flags (80 entry flags and 4 per context), and by removing 16
+words of RAM. They were not elaborated again. Neither
 count is a make target, and ``make synth-unit UNIT=osd_upd`` has not been
 run to the end.
 
@@ -360,10 +362,10 @@ run to the end.
      - 73,191
      - 70,400
    * - flip-flops, 64 words (derived)
-     - 131,290
+     - 131,386
      - 0
    * - RAM, 64 words (derived)
-     - 74,090
+     - 74,186
      - 56,320
 
 5 Slot service
