@@ -585,8 +585,8 @@ Every entry to CMA initializes the taps and clears the NCO acquisition word,
 the CPR frequency integrator, the unwrapper, the polarization tracker, the
 X/Y swap and the quadrant offsets (``cma_entry``). The initial spike sits on
 the symbol-centre parity that ``osd_tr`` holds at the entry
-(``ted_parity``), and the timing integrator restarts from its last value in
-TRACK.
+(``ted_parity``), and the timing integrator restarts from zero, so that
+every attempt starts at most 100 ppm from the leaf.
 
 At a DGD near half a symbol that parity is decided by noise, and CMA on
 the wrong parity can settle with a row spread over two taps. CMA therefore

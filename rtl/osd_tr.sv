@@ -184,7 +184,6 @@ module osd_tr
       .rst_n        (rst_n),
       .active       (active),
       .clear        (ctl.clear),
-      .track        (track),
       .narrow       (narrow),
       .acquire      (acquire),
       .cma_entry    (ctl.cma_entry),

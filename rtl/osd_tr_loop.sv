@@ -15,7 +15,6 @@ module osd_tr_loop
     // Control
     input logic       active,
     input logic       clear,
-    input logic       track,
     input logic       narrow,
     input logic       acquire,
     input logic       cma_entry,
@@ -201,7 +200,6 @@ module osd_tr_loop
   // Loop registers
   // ---------------------------------------------------------------------------
   integ_t integ_q;
-  integ_t trk_q;
   logic signed [DELTA_W-1:0] delta_q;
   logic update;
   logic integrate;
@@ -230,34 +228,29 @@ module osd_tr_loop
   /* verilator lint_off UNUSEDSIGNAL */
   wide_t next_delta;
   wide_t next_integ;
-  wide_t restart_delta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign next_delta    = clamp(wide_t'(prop_q) + (wide_t'(integ_q) >>> INT_FRAC), DELTA_MAX);
-  assign next_integ    = clamp(wide_t'(integ_q) + loop_term + cent_term, INT_MAX);
-  assign restart_delta = wide_t'(trk_q) >>> INT_FRAC;
+  assign next_delta = clamp(wide_t'(prop_q) + (wide_t'(integ_q) >>> INT_FRAC), DELTA_MAX);
+  assign next_integ = clamp(wide_t'(integ_q) + loop_term + cent_term, INT_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integ_q  <= '0;
       delta_q  <= '0;
-      trk_q    <= '0;
       parity_q <= 1'b0;
     end else if (clear) begin
       integ_q  <= '0;
       delta_q  <= '0;
-      trk_q    <= '0;
       parity_q <= 1'b0;
     end else begin
-      if (track && active) begin
-        trk_q <= integ_q;
-      end
       if (turn) begin
         parity_q <= !parity_q;
       end
+      // Every attempt starts from a zero offset. A value learned earlier can
+      // lie 200 ppm from a leaf that returns, beyond the pull-in range.
       if (restart) begin
-        integ_q  <= trk_q;
-        delta_q  <= DELTA_W'(restart_delta);
+        integ_q  <= '0;
+        delta_q  <= '0;
         parity_q <= par_last;
       end else begin
         if (update) begin
@@ -291,12 +284,6 @@ module osd_tr_loop
   a_integ_range :
   assert property (p_integ_range);
 
-  property p_trk_range;
-    @(posedge clk) disable iff (!rst_n) (trk_q <= INT_W'(INT_MAX)) && (trk_q >= -INT_W'(INT_MAX));
-  endproperty
-  a_trk_range :
-  assert property (p_trk_range);
-
   // The pipeline depth is checked directly
   /* verilator lint_off TICKCOUNT */
   property p_update_after_take;
@@ -327,6 +314,12 @@ module osd_tr_loop
   endproperty
   a_integ_moves_on_update :
   assert property (p_integ_moves_on_update);
+
+  property p_restart_from_zero;
+    @(posedge clk) disable iff (!rst_n) restart |=> (integ_q == '0) && (delta_q == '0);
+  endproperty
+  a_restart_from_zero :
+  assert property (p_restart_from_zero);
 
   property p_parity_moves;
     @(posedge clk) disable iff (!rst_n) (parity_q != $past(

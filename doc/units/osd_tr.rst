@@ -707,10 +707,6 @@ cannot walk the integrator far outside the offsets that can occur. When
 update, so a centroid increment reaches ``DELTA`` at the first loop update
 after the end of cycle ``r + 1``.
 
-The register ``TRK`` (29 bits signed) holds the last integrator value in
-TRACK. At the end of every active cycle in which ``ctl.state`` is
-``LOCK_TRACK``, ``TRK`` loads the value of ``INTEG`` in that cycle.
-
 7.8 CMA entry and sample parity
 -------------------------------
 
@@ -718,15 +714,17 @@ At the end of an active cycle with ``ctl.cma_entry`` high,
 
 .. code-block:: text
 
-   INTEG  = TRK
-   DELTA  = TRK >>> 12
+   INTEG  = 0
+   DELTA  = 0
    PARITY = PAR_LAST
 
 and a loop update or a centroid increment due at the end of that cycle is
-dropped. ``INTEG`` takes the value of ``TRK`` in that cycle, before any
-update of ``TRK`` at the same edge. ``KICK``, the window count, the accumulators and the sequencer
-carry on. A sampling offset learned in TRACK is therefore kept over any
-number of failed attempts, and an offset learned on noise is not.
+dropped. ``KICK``, the window count, the accumulators and the sequencer
+carry on. Every attempt therefore starts at most 100 ppm from the leaf,
+as a first enable does. An offset learned in TRACK is not kept, because
+the leaf can return at the other end of the specified range. A start
+200 ppm off lies beyond what the loop pulls in while CMA settles at a DGD
+near ``T/2``.
 
 ``PARITY`` drives the port ``ted_parity``. It is the symbol-centre parity
 of the last window before the CMA entry, one when odd samples carry more
@@ -751,7 +749,7 @@ means that the measured parity was the wrong one, together with a new
 initialise command. The command then places the spike on the other parity,
 and every window whose cycle ``w + 19`` comes after the turn takes the
 trace of section 7.4 with the new sign, so the trace holds the loop on the
-new spike. ``INTEG``, ``DELTA``, ``TRK``, ``PAR_LAST`` and the detector
+new spike. ``INTEG``, ``DELTA``, ``PAR_LAST`` and the detector
 carry on. A clear in the same cycle wins (section 12), and the next entry
 to CMA loads ``PAR_LAST`` again, so a turn lasts until the next clear or
 CMA entry.
@@ -1001,7 +999,7 @@ the timing.
 
 ``rst_n`` and ``ctl.clear`` set ``A``, ``epoch``, ``nco_word``, ``F``,
 ``PHI``, ``wr``, ``rd``, ``fill``, ``MU``, ``DELTA``, ``INTEG``, ``KICK``,
-``CINC``, ``CV``, ``TRK``, ``CNT``, ``framed``, ``WD``, ``wd_expired``,
+``CINC``, ``CV``, ``CNT``, ``framed``, ``WD``, ``wd_expired``,
 ``buf_error``, the previous detector samples, ``WC``, the window
 accumulators, ``SEQ``, ``PAR_LAST``, ``PARITY`` and every valid bit to
 zero. A clear also wins over ``tr_ctl.nco_wr``, a centroid report, a CMA
@@ -1025,10 +1023,11 @@ The unit checks the following properties with concurrent assertions.
   ``2P - 1``, ``2P`` or ``2P + 1``.
 * An overflow is always flushed and flagged with ``buf_error``.
 * The write position is a multiple of ``2P``.
-* ``DELTA``, ``INTEG``, ``TRK`` and ``KICK`` stay within their clamps.
+* ``DELTA``, ``INTEG`` and ``KICK`` stay within their clamps.
 * ``INTEG`` changes only at the end of an active cycle with a loop update,
   a pending centroid increment or a CMA entry, and ``DELTA`` only with a
   loop update, a CMA entry or a clear.
+* ``INTEG`` and ``DELTA`` are zero after a CMA entry.
 * ``PARITY`` changes only at a clear, a CMA entry or a parity turn, and a
   turn always changes it.
 * ``WC`` stays below ``NB`` while ``ted_window`` is unchanged, and ``SEQ``
@@ -1101,9 +1100,11 @@ values with ``+define+TB_P=<P>``. The phases are listed below.
        not used, and single centroid reports at chosen values and gains,
        including half a tap and whole taps at ``cent_kp`` = ``cent_ki`` =
        0, a report followed by an idle cycle, a report in an idle cycle, a
-       report in a clear cycle and a report with ``cma_entry``
+       report in a clear cycle, and a report with ``cma_entry`` after two
+       cycles in TRACK with ``INTEG`` near the clamp
      - every output against the model, and ``INTEG`` and the consumed
-       advance against values computed by hand from section 7.6
+       advance against values computed by hand from sections 7.6 and 7.8
+       (the CMA entry restarts ``INTEG`` from zero)
    * - 9
      - constant samples and centroid reports alone, one every 128 cycles,
        each the timing error of a reference clock at +20 or -20 ppm taken
@@ -1130,7 +1131,7 @@ The results of the runs are given below.
      - Integrator learned from centroids (phase 9, +20 and -20 ppm)
      - Result
    * - ``P = 4`` (``make unit-osd_tr``)
-     - 175,844
+     - 175,842
      - -30.2 dB, -28.4 dB
      - 97.5 and 99.1 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
@@ -1144,15 +1145,15 @@ The results of the runs are given below.
      - 96.2 and 98.5 percent
      - pass
    * - ``P = 8`` (``+define+TB_P=8``)
-     - 105,857
+     - 105,855
      - -28.4 dB, -27.6 dB
      - 97.8 and 99.3 percent
      - 0.72 and 1.39 LSB, 0.64 and 1.43 LSB
      - 98.2 and 100.5 percent
      - pass
 
-In phase 1 at ``P = 4``, 3,003 windows closed, 601 were used and 72 of
-those took the trace, 51 of them after a parity turn.
+In phase 1 at ``P = 4``, 3,003 windows closed, 601 were used and 73 of
+those took the trace, 52 of them after a parity turn.
 
 The converged EVM is measured on the raw output against the ideal
 constellation. It includes the response of the cubic kernel near the band

@@ -134,7 +134,6 @@ class tr_model #(
   int            turns;
   int            turns_at_entry;
   int            windows_trace_turned;
-  longint        trk;
   longint        win_take            [  $];
   longint        win_val             [  $] [9];
   int            win_err             [  $];
@@ -212,7 +211,6 @@ class tr_model #(
     par_last   = 0;
     parity     = 0;
     turned     = 0;
-    trk        = 0;
     wd_count   = 0;
     wd_expired = 0;
   endfunction
@@ -641,21 +639,16 @@ class tr_model #(
       if (update || cent_pend) begin
         integ_next = clamp(integ + l_inc + (cent_pend ? cinc : 0), INT_MAX);
       end
-      begin
-        longint trk_old;
-        trk_old = trk;
-        if (s.state == osd_pkg::LOCK_TRACK) trk = integ;
-        if (s.cma_entry) begin
-          integ_next = trk_old;
-          delta_next = int'(trk_old >>> 12);
-          parity     = par_last;
-          turned     = 0;
-          if (s.parity_flip) turns_at_entry++;
-        end else if (s.parity_flip) begin
-          parity = !parity;
-          turned = 1;
-          turns++;
-        end
+      if (s.cma_entry) begin
+        integ_next = 0;
+        delta_next = 0;
+        parity     = par_last;
+        turned     = 0;
+        if (s.parity_flip) turns_at_entry++;
+      end else if (s.parity_flip) begin
+        parity = !parity;
+        turned = 1;
+        turns++;
       end
 
       // Window of the beat sums visible in this cycle
@@ -1411,11 +1404,14 @@ module tb_osd_tr;
     report_and_wait(report_stim(LOCK_CMA, -640, 0, 0), LOCK_CMA);
     expect_loop("ten whole taps", 1310720 - 31743, (1 << 19) - 126975, 0);
 
-    // A CMA entry restarts the integrator from TRACK, the report lands after it
+    // A CMA entry after TRACK restarts the integrator from zero, whatever
+    // TRACK held, and the report lands after it
+    repeat (2) run_cycle(flat_stim(LOCK_TRACK, 0));
+    expect_loop("held in TRACK", 1310720 - 31743, (1 << 19) - 126975, 0);
     s           = report_stim(LOCK_CMA, 5, 20, 10);
     s.cma_entry = 1;
     report_and_wait(s, LOCK_CMA);
-    expect_loop("with cma_entry", -160, (1 << 19) - 126975, 0);
+    expect_loop("with cma_entry after TRACK", -160, (1 << 19) - 126975, 0);
 
     // An idle cycle after the report loses the increment, not the kick
     report_and_wait(report_stim(LOCK_CMA, -20, 31, 0), LOCK_OFF);
