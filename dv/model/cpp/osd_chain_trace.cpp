@@ -83,7 +83,8 @@ int main(int argc, char** argv) {
             "       reset=N       holds reset for the first N stimulus lines (at least 1)\n"
             "       C@LINE        starts the writes of context C at stimulus line LINE\n"
             "       lines=N       stops after N stimulus lines\n"
-            "       slot=N lead=N sets the slot cycles (16) and the lead (4) of the build\n");
+            "       slot=N lead=N sets the slot cycles (16) and the lead (4) of the build\n"
+            "       llr=FILE      writes every LLR beat to FILE in the format of the LLR dump\n");
     return 2;
   }
   const int nsc = atoi(argv[1]);
@@ -109,6 +110,7 @@ int main(int argc, char** argv) {
   int slot_cycles = 16;
   int lead = 4;
   std::vector<long> start(static_cast<size_t>(nsc), 0);
+  FILE* llr_file = nullptr;
   for (int a = 5 + nsc; a < argc; a++) {
     std::string arg = argv[a];
     size_t eq = arg.find('=');
@@ -117,6 +119,17 @@ int main(int argc, char** argv) {
       reset_lines = std::stol(arg.substr(6));
     } else if (arg.rfind("lines=", 0) == 0) {
       last_line = std::stol(arg.substr(6));
+    } else if (arg.rfind("llr=", 0) == 0) {
+      llr_file = fopen(arg.substr(4).c_str(), "w");
+      if (llr_file == nullptr) {
+        fprintf(stderr, "osd_chain_trace: cannot write %s\n", arg.substr(4).c_str());
+        return 2;
+      }
+      fprintf(llr_file, "# cycle ctx cut sof mod16 payload tlast");
+      for (int j = 0; j < p; j++)
+        for (int q = 0; q < 2; q++)
+          for (int b = 0; b < 4; b++) fprintf(llr_file, " s%d%c%d", j, q ? 'y' : 'x', b);
+      fprintf(llr_file, "\n");
     } else if (arg.rfind("slot=", 0) == 0) {
       slot_cycles = std::stoi(arg.substr(5));
     } else if (arg.rfind("lead=", 0) == 0) {
@@ -227,6 +240,15 @@ int main(int argc, char** argv) {
                r.framed ? 1 : 0, r.cut ? 1 : 0, r.hdr_miss ? 1 : 0, r.mod16 ? 1 : 0, r.hdr_matches, r.snr,
                r.slip_count, r.slips, r.err_flags, r.lock_count, r.lol_count);
       }
+      if (llr_file != nullptr && out.llr_valid) {
+        const LlrBeat& b = out.llr;
+        fprintf(llr_file, "%ld %d %d %d %d %u %d", cycle, c, b.cut ? 1 : 0, b.sof ? 1 : 0, b.mod16 ? 1 : 0,
+                b.payload, b.last ? 1 : 0);
+        for (int j = 0; j < p; j++)
+          for (int q = 0; q < 2; q++)
+            for (int k = 0; k < 4; k++) fprintf(llr_file, " %d", b.llr[j][q][k]);
+        fprintf(llr_file, "\n");
+      }
       if (out.win_done) {
         const auto& win = top.lanes_[i].demap_.win_;
         printf("TRACE %ld %d window %.2f pass %d\n", cycle, c, Demap::snr_db(win.ee, win.es) / 256.0,
@@ -235,5 +257,6 @@ int main(int argc, char** argv) {
     }
   }
   for (FILE* file : files) fclose(file);
+  if (llr_file != nullptr) fclose(llr_file);
   return 0;
 }
