@@ -226,7 +226,7 @@ DemapOut Demap::step(const DemapIn& in) {
     Entry e = pipe_.front();
     pipe_.pop_front();
     const Tag& t = e.beat.tag;
-    if (t.sof) tail_ = false;
+    if (e.start) tail_ = false;
     if (t.sof && closing) sof_closing++;
     if (t.sof && open_) {
       out.llr_valid = true;
@@ -285,6 +285,8 @@ DemapOut Demap::step(const DemapIn& in) {
   pending_prev_ = in.clear_pending;
   state_prev_ = static_cast<int>(in.state);
   lol_prev_ = in.lol;
+  const bool start = in.valid && (in.beat.tag.sof || in.beat.tag.beat_idx != prev_idx_ + 1);
+  if (in.valid) prev_idx_ = in.beat.tag.beat_idx;
   if (in.clear) {
     if (open_) {
       close_next_ = true;
@@ -315,6 +317,7 @@ DemapOut Demap::step(const DemapIn& in) {
       e.beat = in.beat;
       e.cfg = cfg_;
       e.window = (win_open_ && in.beat.tag.framed) ? win_seq_ : 0;
+      e.start = start;
       pipe_.push_back(e);
     }
 

@@ -94,6 +94,7 @@ class Demap {
     CprBeat beat;
     DemapCfg cfg;
     uint32_t window = 0;   // window number, 0 outside every window
+    bool start = false;    // begins a count: sof or a break of beat_idx
   };
 
   void accumulate(const Entry& e, Acc& acc, bool count_frame) const;
@@ -113,7 +114,8 @@ class Demap {
   bool open_ = false;
   bool open_mod16_ = false;
   bool close_next_ = false;
-  bool tail_ = false;          // beats of a cut superframe, up to the next sof
+  bool tail_ = false;          // beats of a cut superframe, up to the next count
+  int prev_idx_ = -1;          // beat_idx of the previous valid beat, also one dropped by a clear
   bool pending_prev_ = false;  // clear_pending of the stage 7 cycle
   int state_prev_ = 0;         // ctl.state of the stage 7 cycle
   bool lol_prev_ = false;      // ctl.lol of the stage 7 cycle

@@ -328,6 +328,44 @@ CutResult run_cut(bool cut, bool framed_second) {
   return r;
 }
 
+// One superframe at P = 4 opened in TRACK and cut by an entry to CMA in
+// cycle 500, then SYNC from cycle 600 and TRACK from cycle 1500. The count
+// runs on through the tail and is preset at beat 700 to beat_idx preset,
+// framed, with no sof beat after it. Counts the closing beats and the
+// superframe ends with their cycles.
+struct PresetResult {
+  int closing = 0;
+  int records = 0;
+  std::vector<int> ends;
+};
+
+PresetResult run_preset(int preset) {
+  const int p = 4;
+  const int beats = SF_SYMBOLS / p;
+  Demap dm(p);
+  PresetResult r;
+  int b = 0;
+  for (int t = 0; t < 2 * beats + 12; t++) {
+    DemapIn in;
+    in.state = t < 500 ? 4 : (t < 600 ? 1 : (t < 1500 ? 3 : 4));
+    in.cma_entry = t == 500;
+    if (t < 2 * beats) {
+      if (t == 700) b = preset;
+      in.valid = true;
+      in.beat.tag.beat_idx = b;
+      in.beat.tag.sof = b == 0;
+      in.beat.tag.framed = t < 500 || t >= 700;
+      in.beat.tag.track = t < 500 || t >= 1500;
+      b = (b + 1) % beats;
+    }
+    DemapOut out = dm.step(in);
+    if (out.llr_valid && out.llr.cut) r.closing++;
+    if (out.sf_closed) r.ends.push_back(t);
+    if (out.sts_valid) r.records++;
+  }
+  return r;
+}
+
 }  // namespace
 
 int main() {
@@ -693,6 +731,33 @@ int main() {
     if (u.snr_low.size() == 2) {
       EXPECT_EQ(u.snr_low[0], true);
       EXPECT_EQ(u.snr_low[1], false);
+    }
+  }
+
+  // -------------------------------------------------------------------------
+  // Frame-lock preset inside the tail of a cut superframe, section 7.2 of
+  // the osd_demap document: the preset beat begins a count and ends the
+  // tail, so the LAST beat of the preset count ends a superframe
+  // -------------------------------------------------------------------------
+  {
+    // preset to 1000 in cycle 700: LAST (2047) reaches stage 8 in cycle
+    // 700 + 1047 + 8, and the next count opens and ends a whole superframe
+    PresetResult a = run_preset(1000);
+    EXPECT_EQ(a.closing, 1);
+    EXPECT_EQ(static_cast<int>(a.ends.size()), 3);
+    if (a.ends.size() == 3) {
+      EXPECT_EQ(a.ends[0], 501);
+      EXPECT_EQ(a.ends[1], 700 + 1047 + 8);
+      EXPECT_EQ(a.ends[2], 700 + 1047 + 8 + SF_SYMBOLS / 4);
+    }
+    EXPECT_EQ(a.records, 3);
+    // preset onto LAST itself: that beat begins the count and ends a
+    // superframe in its own stage 8 cycle
+    PresetResult l = run_preset(SF_SYMBOLS / 4 - 1);
+    EXPECT_EQ(static_cast<int>(l.ends.size()), 3);
+    if (l.ends.size() == 3) {
+      EXPECT_EQ(l.ends[1], 708);
+      EXPECT_EQ(l.ends[2], 708 + SF_SYMBOLS / 4);
     }
   }
 
