@@ -885,6 +885,7 @@ int osd_upd_step(const int* iv, const int* wv, const int* ov, const int* tv) {
       for (int o = 0; o < 2; o++)
         ci.ref[q][o] = osd_model::Cplx(v[UI_REF + 2 * (2 * q + o)], v[UI_REF + 2 * (2 * q + o) + 1]);
     ci.load_ok = v[UI_LOAD_OK] != 0;
+    ci.bank_active = v[UI_ACTIVE] != 0;
     ci.ted_parity = v[UI_TED_PARITY] != 0;
     const int* w = wv + UPD_DATA_STRIDE * c;
     for (int q = 0; q < 2; q++)

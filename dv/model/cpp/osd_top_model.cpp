@@ -65,6 +65,7 @@ void Top::step(const TopIn& in) {
     for (int q = 0; q < 2; q++)
       for (int pol = 0; pol < 2; pol++) u.ref[q][pol] = lane.cpr().ref.ref[q][pol];
     u.load_ok = lane.mimo().load_ok;
+    u.bank_active = lane.mimo().active;
     u.ted_parity = lane.tr().ted_parity;
   }
   const UpdOut uo = upd_.step(ui);

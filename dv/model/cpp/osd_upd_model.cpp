@@ -171,6 +171,9 @@ void Upd::clear_ctx(int c) {
   x.pend = PendingCmd{};
   x.report = Report{};
   x.freq_exec.clear();
+  x.stale = false;
+  x.armed = false;
+  x.bank_sel = false;
   for (auto it = buffers_.begin(); it != buffers_.end();)
     it = it->second.ctx == c ? buffers_.erase(it) : std::next(it);
   flights_.erase(std::remove_if(flights_.begin(), flights_.end(), [c](const Flight& f) { return f.ctx == c; }),
@@ -279,6 +282,12 @@ UpdOut Upd::step(const UpdIn& in) {
     }
   }
 
+  // tap changes of this cycle: a command or the write of a rotation
+  bool changed[MAX_NSC] = {false, false, false, false};
+  for (int c = 0; c < nsc_; c++) changed[c] = cmd_exec[c];
+  for (const Rotation& r : rotations_)
+    if (r.exec + 4 == t) changed[r.ctx] = true;
+
   // issue from the served buffer
   if (serve_on_ && serve_i_ < sc_) {
     int i = serve_i_++;
@@ -288,7 +297,7 @@ UpdOut Upd::step(const UpdIn& in) {
     if (it != buffers_.end() && it->second.ctx == c && i < static_cast<int>(it->second.entries.size())) {
       const Entry& e = it->second.entries[i];
       if (e.paired && e.nco_epoch == ctx_[c].epoch && ci.ctl.mode != MODE_IDLE && !ci.ctl.clear &&
-          (i > 0 || !serve_cmd_)) {
+          (ci.ctl.mode != MODE_DD || e.current) && (i > 0 || !serve_cmd_)) {
         int step = ci.ctl.mode == MODE_RDE ? ci.cfg.step_rde
                    : ci.ctl.mode == MODE_CMA ? (ci.cfg.mod16 ? ci.cfg.step_cma_16qam : ci.cfg.step_cma)
                                              : (ci.cfg.mod16 ? ci.cfg.step_dd_16qam : ci.cfg.step_dd);
@@ -333,6 +342,8 @@ UpdOut Upd::step(const UpdIn& in) {
         e.beat_idx = di.win_tag.beat_idx;
         e.nco_epoch = di.win_tag.nco_epoch;
         e.framed = di.win_tag.framed;
+        const Ctx& x = ctx_[d];
+        e.current = !changed[d] && (!x.stale || (x.armed && di.win_tag.bank == x.bank_sel));
         for (int q = 0; q < 2; q++)
           for (int pol = 0; pol < 2; pol++)
             for (int k = 0; k < n_; k++) e.win[q][pol][k] = di.win[q][pol][k];
@@ -488,6 +499,28 @@ UpdOut Upd::step(const UpdIn& in) {
     }
     if (in.ctx[c].ctl.cma_entry && !(cmd_exec[c] && ctx_[c].freq_exec.size() && ctx_[c].freq_exec.back() == t))
       ctx_[c].word = 0;
+  }
+
+  // Windows after a tap change, with the flags visible in this cycle. A
+  // change also makes every entry then buffered for its context stale.
+  for (int c = 0; c < nsc_; c++) {
+    Ctx& x = ctx_[c];
+    const UpdCtxIn& ci = in.ctx[c];
+    const bool stale = x.stale, armed = x.armed, bank = x.bank_sel;
+    if (changed[c]) {
+      x.stale = true;
+      x.armed = false;
+      for (auto& kv : buffers_)
+        if (kv.second.ctx == c)
+          for (Entry& e : kv.second.entries) e.current = false;
+    } else {
+      if (!x.changed && stale && out.ctx[c].load) {
+        x.armed = true;
+        x.bank_sel = !ci.bank_active;
+      }
+      if (stale && armed && ci.win_valid && ci.win_tag.bank == bank) x.stale = false;
+    }
+    x.changed = changed[c];
   }
 
   // posts whose report has been given

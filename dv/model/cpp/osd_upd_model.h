@@ -31,7 +31,8 @@ struct UpdCtxIn {
   Tag ref_tag;
   Cplx ref[2][2];  // [pick][pol]
   bool load_ok = false;
-  bool ted_parity = false;  // symbol-centre parity of the lane's osd_tr
+  bool bank_active = false;  // bank_rsp.active of the lane's osd_mimo
+  bool ted_parity = false;   // symbol-centre parity of the lane's osd_tr
 };
 
 struct UpdIn {
@@ -82,6 +83,7 @@ class Upd {
     Cplx win[2][2][UPD_MAX_NTAPS];
     bool paired = false;
     Cplx ref[2][2];
+    bool current = false;  // window from a bank loaded after the last tap change
   };
   struct Buffer {
     int ctx = 0;
@@ -138,6 +140,11 @@ class Upd {
     Report report;
     std::vector<uint64_t> freq_exec;  // cycles of apply-frequency executions
     TapSet bank{};                    // rounded taps on bank_req
+    // windows after a tap change: stale, armed and the bank being loaded
+    bool stale = false;
+    bool armed = false;
+    bool bank_sel = false;
+    bool changed = false;  // a tap change in the previous cycle
   };
 
   void issue(int c, const Entry& e, int mode, bool mod16, int step, uint64_t t);

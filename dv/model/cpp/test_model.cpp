@@ -366,6 +366,48 @@ PresetResult run_preset(int preset) {
   return r;
 }
 
+// Engine of 16-cycle slots all owned and decided for context 0 at P = 4,
+// N = 7, LEAD 4, in the given mode from cycle 0. A window of beat t comes
+// in every cycle t with the bank of the beat's entry one cycle before, and
+// its reference 20 cycles later. The lane's bank flips at the end of every
+// cycle with a swap. A row shift requested in cycle 200 executes in the slot
+// of cycle 208. Returns the cycles from 200 to 320 in which an update issues.
+std::vector<int> run_stale(int mode) {
+  Upd upd(2, 4, 7, 16, 4);
+  std::vector<int> issues;
+  bool active = false;
+  bool entered = false;  // bank of the beat that entered in the previous cycle
+  for (int t = 0; t < 320; t++) {
+    UpdIn in;
+    in.sched.slot_start = t % 16 == 0;
+    in.sched.now_valid = in.sched.slot_start;
+    in.sched.next_valid = in.sched.slot_start;
+    UpdCtxIn& c = in.ctx[0];
+    c.ctl.state = LOCK_SYNC;
+    c.ctl.mode = mode;
+    c.cmd.init = t == 1;
+    c.cmd.shift_row = t == 200 ? 1 : 0;
+    c.load_ok = true;
+    c.bank_active = active;
+    c.win_valid = true;
+    c.win_tag.beat_idx = t % 2048;
+    c.win_tag.bank = entered;
+    for (int q = 0; q < 2; q++)
+      for (int k = 0; k < 7; k++) c.win[q][0][k] = Cplx(k == 3 ? 384 : 0, 0);
+    if (t >= 20) {
+      c.ref_valid = true;
+      c.ref_tag.beat_idx = (t - 20) % 2048;
+      c.ref_tag.bank = false;
+    }
+    uint64_t before = upd.issued;
+    UpdOut out = upd.step(in);
+    if (upd.issued != before && t >= 200) issues.push_back(t);
+    entered = active;
+    if (out.ctx[0].swap) active = !active;
+  }
+  return issues;
+}
+
 }  // namespace
 
 int main() {
@@ -759,6 +801,36 @@ int main() {
       EXPECT_EQ(l.ends[1], 708);
       EXPECT_EQ(l.ends[2], 708 + SF_SYMBOLS / 4);
     }
+  }
+
+  // -------------------------------------------------------------------------
+  // Windows after a tap change, sections 5.1 and 7.5 of the osd_upd
+  // document: in DD the shift at 208 stops the updates from every buffered
+  // window and from the windows of the old bank. The load of cycle 223
+  // carries the shifted taps and arms B, the swap of 224 gives the new bank
+  // to the beats entering from 225, so the window of 226 is the first
+  // current one, and it is served LEAD slots later in cycle 290.
+  // -------------------------------------------------------------------------
+  {
+    std::vector<int> dd = run_stale(MODE_DD);
+    int first = -1;
+    for (int t : dd)
+      if (t > 208) {
+        first = t;
+        break;
+      }
+    EXPECT_EQ(first, 290);
+    // before the shift every slot cycle issues, the command's own cycle not
+    expect(!dd.empty() && dd.front() == 200, "DD issue before the shift", dd.empty() ? -1 : dd.front(), 200);
+    // CMA takes every entry, the command's slot cycle 0 excepted
+    std::vector<int> cma = run_stale(MODE_CMA);
+    int after = -1;
+    for (int t : cma)
+      if (t >= 208) {
+        after = t;
+        break;
+      }
+    EXPECT_EQ(after, 209);
   }
 
   if (failures != 0) {
