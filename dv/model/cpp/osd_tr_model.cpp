@@ -286,16 +286,14 @@ void Tr::advance(const TrIn& in) {
       }
     }
     bool cent = cv_ && !in.cma_entry;
-    int64_t integ_now = integ_;
     if (in.cma_entry) {
-      integ_ = trk_;
-      delta_ = trk_ >> 12;
+      integ_ = 0;
+      delta_ = 0;
       parity_ = par_last_;
     } else if (update || cent) {
       integ_ = clamp(integ_ + (update ? inc : 0) + (cent ? cinc_ : 0), INT_MAX_TR);
     }
     if (in.parity_flip && !in.cma_entry) parity_ = !parity_;
-    if (in.state == LOCK_TRACK) trk_ = integ_now;
 
     // threshold and angle, then gain shifts, of the windows in flight
     for (Window& w : windows_) {

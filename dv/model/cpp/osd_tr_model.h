@@ -66,6 +66,9 @@ class Tr {
   TrOut begin();
   void advance(const TrIn& in);
   void reset();
+  // loop registers, for the self-test
+  int64_t integ() const { return integ_; }
+  int64_t delta() const { return delta_; }
 
  private:
   struct Derot {
@@ -130,7 +133,6 @@ class Tr {
   int64_t kick_ = 0;
   int64_t cinc_ = 0;
   bool cv_ = false;
-  int64_t trk_ = 0;
   std::array<Cplx, 2> q0_{}, q1_{};
 
   // detector window and sequencer

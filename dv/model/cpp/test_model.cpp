@@ -10,6 +10,7 @@
 #include "osd_ctx_model.h"
 #include "osd_demap_model.h"
 #include "osd_mimo_model.h"
+#include "osd_tr_model.h"
 #include "osd_upd_model.h"
 
 using namespace osd_model;
@@ -831,6 +832,34 @@ int main() {
         break;
       }
     EXPECT_EQ(after, 209);
+  }
+
+  // -------------------------------------------------------------------------
+  // Timing integrator at a CMA entry, section 7.8 of the osd_tr document:
+  // a centroid report in TRACK moves INTEG, and the entry restarts INTEG
+  // and DELTA from zero
+  // -------------------------------------------------------------------------
+  {
+    Tr tr(4);
+    int64_t integ_track = 0;
+    int64_t integ_after = -1;
+    int64_t delta_after = -1;
+    for (int t = 0; t < 20; t++) {
+      TrIn in;
+      in.state = t < 10 ? LOCK_TRACK : LOCK_CMA;
+      in.cma_entry = t == 10;
+      in.cent_valid = t == 5;
+      in.centroid = 16;  // a quarter tap off the centre
+      tr.step(in);
+      if (t == 9) integ_track = tr.integ();
+      if (t == 10) {
+        integ_after = tr.integ();
+        delta_after = tr.delta();
+      }
+    }
+    expect(integ_track != 0, "INTEG after a centroid report", static_cast<long>(integ_track), 1);
+    EXPECT_EQ(integ_after, 0);
+    EXPECT_EQ(delta_after, 0);
   }
 
   if (failures != 0) {
