@@ -1305,17 +1305,24 @@ package osd_tb_pkg;
       return cfg.mod16[c];
     endfunction
 
-    // every context on, starting from OFF, each applied within a few cycles
-    task enable_all();
+    // ROT and CMA_UPDATES of a context from +ctx_rot and +ctx_cma_updates,
+    // written before its enable
+    task write_ctx_settings(int c);
       bit [31:0] rot;
       bit [31:0] cma_updates;
-      bit        rot_given = $value$plusargs("ctx_rot=%h", rot);
-      bit        cma_given = $value$plusargs("ctx_cma_updates=%d", cma_updates);
+      if ($value$plusargs("ctx_rot=%h", rot)) apb.write(osd_regmap::ctx(c, osd_regmap::ROT), rot);
+      if ($value$plusargs("ctx_cma_updates=%d", cma_updates))
+        apb.write(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), cma_updates);
+    endtask
+
+    // every context of the set on, starting from OFF, each applied within a
+    // few cycles
+    task enable_all(bit [3:0] set = 4'hF);
       for (int c = 0; c < cfg.nsc; c++) begin
         osd_lock_e state;
         bit        framed;
-        if (rot_given) apb.write(osd_regmap::ctx(c, osd_regmap::ROT), rot);
-        if (cma_given) apb.write(osd_regmap::ctx(c, osd_regmap::CMA_UPDATES), cma_updates);
+        if (!set[c]) continue;
+        write_ctx_settings(c);
         control(c, 1'b1, mod16_of(c), 1'b0, 1'b1);
         wait_apply(c, 16);
         read_state(c, state, framed);
@@ -1521,39 +1528,43 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // acq_all: time from enable to TRACK, in input symbols
     // -------------------------------------------------------------------------
-    task test_acq_all();
-      int              lone = -1;
+    // Enable the active contexts together, shadows first and then the APPLY
+    // bits back to back, and time each one to TRACK from its APPLY or from
+    // the given start beats. Every time is held to the target.
+    task acquire(bit active[4], string label, bit from_enable, ref longint unsigned start_beats[4]);
       string           known_target = "";
       longint unsigned target;
-      longint unsigned start_beats[4];
       longint unsigned symbols    [4];
       bit              done       [4];
-      bit              active     [4];
       osd_lock_e       last_state [4];
       bit              last_framed[4];
       int              left = 0;
+      int              lone = -1;
       longint unsigned limit;
       void'($value$plusargs("acq_lone=%d", lone));
       void'($value$plusargs("known_target=%s", known_target));
       target = (lone >= 0) ? 32768 : 65536;
       limit  = vif.cycle + target * 4 / longint'(cfg.p) + 4096;
       for (int c = 0; c < cfg.nsc; c++) begin
-        active[c]      = (lone < 0) || (lone == c);
         done[c]        = 1'b0;
         last_state[c]  = LOCK_OFF;
         last_framed[c] = 1'b0;
         if (active[c]) left++;
       end
       // enable together: shadows first, then the APPLY bits back to back
-      for (int c = 0; c < cfg.nsc; c++)
-        if (active[c])
+      if (from_enable) begin
+        for (int c = 0; c < cfg.nsc; c++) begin
+          if (!active[c]) continue;
+          write_ctx_settings(c);
           apb.write(osd_regmap::ctx(c, osd_regmap::CTRL), 32'h1 | (32'(mod16_of(c)) << 1));
-      for (int c = 0; c < cfg.nsc; c++)
-        if (active[c]) begin
+        end
+        for (int c = 0; c < cfg.nsc; c++) begin
+          if (!active[c]) continue;
           sb.context_restart(c);
           apb.write(osd_regmap::ctx(c, osd_regmap::APPLY), 32'h1);
           start_beats[c] = drv.beats[c];
         end
+      end
       while (left > 0 && vif.cycle < limit) begin
         for (int c = 0; c < cfg.nsc; c++) begin
           osd_lock_e state;
@@ -1585,24 +1596,86 @@ package osd_tb_pkg;
                  attempts[15:0], attempts[31:16], foe, $signed(snr[15:0]));
         if (!done[c]) begin
           osd_log::fail($sformatf(
-                        "context %0d: not in TRACK after %0d symbols, target %0d",
+                        "context %0d: not in TRACK after %0d symbols %s, target %0d",
                         c,
                         (drv.beats[c] - start_beats[c]) * longint'(cfg.p),
+                        label,
                         target
                         ));
         end else begin
-          $display("ACQ context %0d: TRACK after %0d symbols, target %0d, %s", c, symbols[c],
-                   target, symbols[c] <= target ? "met" : "MISSED");
+          $display("ACQ context %0d: TRACK after %0d symbols %s, target %0d, %s", c, symbols[c],
+                   label, target, symbols[c] <= target ? "met" : "MISSED");
           // a miss on the known-issues list is excused, and only the figure
           if (!listed(known_target, c)) begin
             if (symbols[c] > target)
-              osd_log::fail($sformatf("context %0d: acquisition target missed", c));
+              osd_log::fail($sformatf("context %0d: acquisition target missed %s", c, label));
           end else if (symbols[c] > target) begin
             $display("ACQ KNOWN context %0d: target missed, excused by the known-issues list", c);
           end else begin
             $display("ACQ EXEMPTION NOT NEEDED context %0d: target %0d is met", c, target);
           end
         end
+      end
+    endtask
+
+    // With +acq_again=<n> the active contexts are disabled once in TRACK
+    // and enabled again, n times, and each acquisition is timed. With
+    // +case_return=<name> every active lane then plays noise beats for
+    // +dark_sfs superframes (4) and its return case, and the context is
+    // timed from the first beat of the return.
+    task test_acq_all();
+      int              lone = -1;
+      int              again = 0;
+      int              spell_sfs = 4;
+      string           back = "";
+      bit              active     [4];
+      longint unsigned start_beats[4];
+      longint unsigned spell_end;
+      void'($value$plusargs("acq_lone=%d", lone));
+      void'($value$plusargs("acq_again=%d", again));
+      void'($value$plusargs("dark_sfs=%d", spell_sfs));
+      void'($value$plusargs("case_return=%s", back));
+      for (int c = 0; c < cfg.nsc; c++) active[c] = (lone < 0) || (lone == c);
+      acquire(active, "from enable", 1'b1, start_beats);
+
+      // disable and enable again
+      for (int k = 1; k <= again; k++) begin
+        for (int c = 0; c < cfg.nsc; c++) begin
+          if (!active[c]) continue;
+          wait_free(c);
+          control(c, 1'b0, mod16_of(c));
+        end
+        for (int c = 0; c < cfg.nsc; c++) begin
+          osd_lock_e state;
+          bit        framed;
+          if (!active[c]) continue;
+          wait_free(c);
+          do read_state(c, state, framed); while (state != LOCK_OFF);
+        end
+        acquire(active, $sformatf("from enable %0d", k + 1), 1'b1, start_beats);
+      end
+
+      // noise, then the return case
+      if (back != "") begin
+        bit left_track[4] = '{default: 1'b0};
+        wait_cycles(sf_cycles());
+        spell_end = vif.cycle + longint'(spell_sfs) * sf_cycles();
+        for (int c = 0; c < cfg.nsc; c++) if (active[c]) lane_noise(c, 1'b1);
+        while (vif.cycle < spell_end) begin
+          for (int c = 0; c < cfg.nsc; c++) begin
+            if (!active[c]) continue;
+            sample_state(c);
+            if (seen_state[c] != LOCK_TRACK) left_track[c] = 1'b1;
+          end
+        end
+        for (int c = 0; c < cfg.nsc; c++) begin
+          if (!active[c]) continue;
+          if (!left_track[c])
+            osd_log::fail($sformatf("acq_all: context %0d stayed in TRACK on noise", c));
+          drv.play(c, $sformatf("%s/%s.sc%0d.stim", cfg.case_dir, back, c));
+          start_beats[c] = drv.beats[c];
+        end
+        acquire(active, "from the return", 1'b0, start_beats);
       end
     endtask
 
@@ -2766,13 +2839,18 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sent_track: a case run in full, whole superframes only in TRACK
     // -------------------------------------------------------------------------
+    // With +acq_lone=<c> only context c is enabled.
     task test_sent_track();
-      int sfs = 4;
+      int       sfs = 4;
+      int       lone = -1;
+      bit [3:0] set = 4'hF;
       void'($value$plusargs("sfs=%d", sfs));
-      enable_all();
-      for (int c = 0; c < cfg.nsc; c++) watch_sent(c);
+      if ($value$plusargs("acq_lone=%d", lone)) set = 4'(1 << lone);
+      enable_all(set);
+      for (int c = 0; c < cfg.nsc; c++) if (set[c]) watch_sent(c);
       wait_cycles(longint'(sfs) * sf_cycles());
       for (int c = 0; c < cfg.nsc; c++) begin
+        if (!set[c]) continue;
         $display("SENT context %0d: %0d whole superframes, %0d cut", c, sb.sent_whole[c],
                  sb.cut_sfs[c]);
         if (sb.sent_whole[c] < 2)
