@@ -11,9 +11,9 @@ holds frame lock for --min-held whole superframes.
 After the status record of the superframe in which TRACK was entered,
 every record must be in TRACK and framed, with no header miss, no cut, no
 pilot slip correction and no loss of lock. At least --min-held whole LLR superframes must follow, each
-decided with a BER below 0.05 and placed on the sent superframe after the
-previous one, so that a symbol slip of the timing fails the check. A zero
-LLR counts as half an error, as in llr_ber.py.
+decided with a BER below 0.05 on each polarization and placed on the sent
+superframe after the previous one, so that a symbol slip of the timing
+fails the check. A zero LLR counts as half an error, as in llr_ber.py.
 
 The status stream gives the TRACK entry only to within one superframe. The
 check fails when the entry lies wholly beyond --acq-target symbols and
@@ -106,7 +106,7 @@ def main(argv=None):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
             best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
-            ber = best[0] / got.size if best else 1.0
+            ber = max(llr_ber.pol_ber(got, mask, frame, best[1], mod16)) if best else 1.0
             # the status record follows the superframe's last beat
             record = next((b for b in mine if b["cycle"] > cycle), None)
             if record is None:
@@ -114,7 +114,8 @@ def main(argv=None):
                 failed = True
                 continue
             print(f"HOLD ctx {c}: superframe at cycle {cycle} is sent superframe "
-                  f"{best[1] if best else None}, BER {ber:.3e}, SNR {record['snr'] / 256:.2f} dB")
+                  f"{best[1] if best else None}, BER {ber:.3e} on the worse polarization, "
+                  f"SNR {record['snr'] / 256:.2f} dB")
             if ber > SF_BER_LIMIT:
                 print(f"HOLD FAIL ctx {c}: BER {ber:.3e} above {SF_BER_LIMIT}")
                 failed = True

@@ -144,6 +144,14 @@ def bit_errors(got, sent, zero_half):
     return float(np.sum(wrong & (got != 0))) + 0.5 * float(np.sum(got == 0))
 
 
+def pol_ber(got, mask, frame, sf, mod16):
+    """BER of the X and Y polarizations of LLRs placed on sent superframe sf, a zero LLR as
+    half an error."""
+    nb = got.shape[-1]
+    sent = tx_bits(frame, sf, mod16)[mask][:, :, :nb]
+    return tuple(bit_errors(got[:, q], sent[:, q], True) / got[:, q].size for q in range(2))
+
+
 def place(got, mask, frame, mod16, zero_half):
     """(errors, superframe) of the sent superframe that the LLRs match best, or None."""
     nb = got.shape[-1]

@@ -11,10 +11,11 @@ context tracks its subcarrier.
 Every whole LLR superframe (TLAST without cut) of every context must have
 its status record one cycle after its TLAST, that record must show state
 TRACK, and the hard decisions of its payload must match the sent
-superframe that they match best with a BER below 0.05. A zero LLR counts as
-half an error, as in llr_ber.py. A wrong frame position or quadrant gives a
-BER of 0.25 or more. Every context with a status record must send at least
---min-sfs whole superframes.
+superframe that they match best with a BER below 0.05 on each
+polarization. A zero LLR counts as half an error, as in llr_ber.py. A wrong
+frame position, quadrant or polarization gives a BER of 0.25 or more on the
+polarization concerned. Every context with a status record must send at
+least --min-sfs whole superframes.
 """
 
 import bisect
@@ -54,12 +55,13 @@ def main(argv=None):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
             best = llr_ber.place(got, mask, frame, mod16, zero_half=True)
-            ber = best[0] / got.size if best else 1.0
+            ber = llr_ber.pol_ber(got, mask, frame, best[1], mod16) if best else (1.0, 1.0)
             state = record["state"] if record else None
             matches = record["hdr_matches"] if record else None
+            snr = f"{record['snr'] / 256:.2f} dB" if record else None
             print(f"SENT ctx {c}: superframe from cycle {sof_cycle} to {last_cycle}, state {state}, "
-                  f"{matches} header matches, sent superframe {best[1] if best else None}, "
-                  f"BER {ber:.3e}")
+                  f"{matches} header matches, SNR {snr}, sent superframe "
+                  f"{best[1] if best else None}, BER X {ber[0]:.3e} Y {ber[1]:.3e}")
             ok = True
             if record is None:
                 print(f"SENT FAIL ctx {c}: no status record one cycle after TLAST {last_cycle}")
@@ -68,9 +70,10 @@ def main(argv=None):
                 print(f"SENT FAIL ctx {c}: superframe ending at {last_cycle} sent whole in state "
                       f"{state}")
                 ok = False
-            if ber > SF_BER_LIMIT:
-                print(f"SENT FAIL ctx {c}: BER {ber:.3e} above {SF_BER_LIMIT}")
-                ok = False
+            for pol, value in zip("XY", ber):
+                if value > SF_BER_LIMIT:
+                    print(f"SENT FAIL ctx {c}: BER {value:.3e} of {pol} above {SF_BER_LIMIT}")
+                    ok = False
             good += ok
             failed |= not ok
         if len(sent) < args.min_sfs:
