@@ -30,7 +30,7 @@ UNITS        := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all ci lint elab elab-full test test-unit test-py test-top test-sweep test-dgd study-16qam \
         study-acq study-dgd study-fxp study-rot study-slips study-window \
-        coverage cases frames $(addprefix unit-,$(UNITS))
+        coverage cases frames test-acq $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -187,6 +187,10 @@ test-sweep:
 # Held frame lock on the second half of the DGD of T/2 matrix
 test-dgd:
 	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS) --list dv/tests/dgd.list
+
+# Lone acquisitions and held data at DGDs near T/2, default build
+test-acq:
+	$(PYTHON) dv/tb/run_top.py --build $(BUILD)/top --jobs $(JOBS) --list dv/tests/acq.list
 
 test: test-unit test-py test-top
 

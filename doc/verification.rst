@@ -169,6 +169,25 @@ below.
      - four at once on the default build within 65,536 symbols, 16QAM at
        18 to 20 dB, and QPSK at 14 dB with subcarriers at DGDs of 0.31 and
        0.40 T
+   * - ``dgd_axes_shift_c0`` to ``dgd_axes_shift_c3``
+     - one context of the default build on 16QAM at 18 dB and a DGD of T/2
+       with the principal states on the axes, where the header search
+       shifts a row (the input rotator on for subcarriers 1 and 3); every
+       whole superframe in TRACK with a BER below 0.05 on each polarization
+       (``sent_check.py``)
+   * - ``acq_dgd_half_psp_c0`` to ``c3``, ``acq_dgd_axes_c0`` to ``c3``,
+       ``acq_rot49k_16qam_c0`` to ``c3``
+     - lone acquisition on the default build within 32,768 symbols at the
+       enable and at two enables after a disable in TRACK: QPSK at 14 dB at
+       a DGD of T/2 with given principal states, 16QAM at 18 dB at a DGD of
+       T/2 on the axes with no clock offset and with the leaf clock 100 ppm
+       fast, and 16QAM at 21.2 dB with a DGD of 0.33 T and 49 krad/s after
+       it (input rotator on)
+   * - ``acq_dgd_return_c0`` to ``c3``
+     - a lone tracking context of the default build on noise beats for four
+       superframes, in TRACK again within 32,768 symbols of its return with
+       the leaf clock 100 ppm slow after 100 ppm fast, QPSK at 14.8 dB at a
+       DGD of 0.43 T and at 15.6 dB at 0.46 T
    * - ``model_tr``, ``model_mimo``, ``model_cpr``, ``model_demap``
      - one lane unit alone against its C++ model, through states the top
        level reaches only after acquisition
@@ -267,7 +286,9 @@ below. A figure in any document names the make target that measured it.
      - ``make test-py`` (model), ``acq_lone``, ``acq_lone_r1``,
        ``acq_lone_r2``, ``acq_half_symbol_c*``, ``acq_350_ppm_c*``,
        ``dark_return``, ``acq_dgd_half_full_c0``, ``acq_dgd_035_full_c3``,
-       ``acq_singular_full_c*`` (RTL), ``make study-acq`` (chained model)
+       ``acq_singular_full_c*`` (RTL), ``acq_dgd_half_psp_c*``,
+       ``acq_dgd_axes_c*``, ``acq_dgd_return_c*``, ``acq_rot49k_16qam_c*``
+       (RTL, ``make test-acq``), ``make study-acq`` (chained model)
    * - four at once
      - 65,536 symbols or fewer
      - ``make test-py`` (model), ``acq_four_full``, ``acq_four``,
@@ -376,9 +397,12 @@ the least lead; four subcarriers, P = 2, 9 taps with three-cycle slots).
 bring 13, 17 and 19 taps. Every sweep build runs ``smoke`` and an
 acquisition to TRACK with every unit and the chained model checked.
 ``make test-dgd`` runs the held-lock tests of the second half of the DGD
-matrix (``dv/tests/dgd.list``) on the reduced build, about 35 s each. The
-unit testbenches cover P = 2, 4 and 8 and 7, 11, 17 and 21 taps between
-them.
+matrix (``dv/tests/dgd.list``) on the reduced build, about 35 s each.
+``make test-acq`` runs the lone acquisitions and the held data at DGDs near
+T/2 of ``dv/tests/acq.list`` on the default build, 10 to 40 s each, of which
+``dgd_axes_shift_c0``, ``dgd_axes_shift_c1`` and ``acq_dgd_return_c1`` also
+run in CI from ``dv/tests/top.list``. The unit testbenches cover P = 2, 4
+and 8 and 7, 11, 17 and 21 taps between them.
 
 .. list-table:: Top-level builds
    :header-rows: 1
@@ -388,7 +412,8 @@ them.
    * - 4, 8, 11 (default)
      - ``smoke_full``, ``reset_mid_traffic_full``, ``acq_four_full``,
        ``ber_16qam_full``, ``acq_four_dgd_full``, the lone and four-at-once
-       acquisition tests of the default build
+       acquisition tests of the default build, ``dgd_axes_shift_c0``,
+       ``dgd_axes_shift_c1``, ``acq_dgd_return_c1``
    * - 4, 2, 7
      - ``acq_four``, ``acq_four_r1``, ``acq_four_r2``, the isolation sweep,
        ``corner``, ``resets``, ``dark_return``

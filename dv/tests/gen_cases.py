@@ -52,6 +52,13 @@ def slip_ramps(start, events, depth=0.825, steps=8, spacing=2):
 # ------------------------------------------------------------------------------
 # Case list, one entry per subcarrier (entry c % len is used for subcarrier c)
 # ------------------------------------------------------------------------------
+# 16QAM at 18 dB and a DGD of T/2 on the polarization axes at +91 MHz, and at
+# -267.1 MHz with the leaf clock 100 ppm fast and 1 krad/s after the DGD
+AXES_16QAM = dict(mods=("16qam",), snr_db=18.0, linewidth_hz=200e3, freq_hz=91e6,
+                  dgd_symbols=0.5, psp_theta=0.0, psp_phi=0.0)
+AXES_16QAM_PPM = dict(AXES_16QAM, freq_hz=-267.1e6, ppm=-100.0, rot_rate=1e3,
+                      rot_place="after")
+
 # Each entry gives ChanCfg fields.  Seeds differ per subcarrier, and start
 # symbols put the header at a different beat and lane in every subcarrier.
 CASES = {
@@ -416,6 +423,67 @@ CASES = {
         dict(seed=3544, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
              freq_hz=330e6, rot_angle=1.7, ppm=-100.0, timing=0.4, start_symbol=5500),
     ]),
+    # 16QAM at 18 dB and a DGD of T/2 with the principal states on the X and
+    # Y axes, where the header search shifts a row. Entries 0 and 2 are at
+    # +91 MHz, 1 and 3 at -267.1 MHz with the leaf clock 100 ppm fast and
+    # rotation at 1 krad/s after the DGD for the input rotator.
+    "dgd_half_axes": dict(superframes=12, subcarriers=[
+        dict(AXES_16QAM, seed=117, timing=0.15, start_symbol=2663),
+        dict(AXES_16QAM_PPM, seed=211, timing=0.69, start_symbol=7979),
+        dict(AXES_16QAM, seed=100, timing=0.15, start_symbol=7453),
+        dict(AXES_16QAM_PPM, seed=203, timing=0.92, start_symbol=7208),
+    ]),
+    # lone acquisition at a DGD of T/2, four channels with given principal
+    # states, no clock offset
+    "acq_dgd_half_psp": dict(superframes=28, subcarriers=[
+        dict(seed=3550, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-146.2e6, dgd_symbols=0.5, psp_theta=3.07, psp_phi=0.63,
+             timing=0.55, start_symbol=2158),
+        dict(seed=3560, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-198.9e6, dgd_symbols=0.5, psp_theta=2.93, psp_phi=6.27,
+             timing=0.57, start_symbol=4491),
+        dict(seed=3570, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=139.9e6, dgd_symbols=0.5, psp_theta=0.26, psp_phi=2.18,
+             timing=0.1, start_symbol=8114),
+        dict(seed=3580, mods=("qpsk",), snr_db=14.0, linewidth_hz=200e3,
+             freq_hz=-133.1e6, dgd_symbols=0.5, psp_theta=2.87, psp_phi=4.74,
+             timing=0.05, start_symbol=3844),
+    ]),
+    # further channels of dgd_half_axes for lone acquisition, and one at
+    # -158.5 MHz with the leaf clock 100 ppm fast and no rotation
+    "acq_dgd_axes": dict(superframes=28, subcarriers=[
+        dict(AXES_16QAM, seed=112, timing=0.96, start_symbol=3454),
+        dict(AXES_16QAM_PPM, seed=202, timing=0.14, start_symbol=4369),
+        dict(AXES_16QAM, seed=6004, freq_hz=-158.5e6, ppm=-100.0, timing=0.76,
+             start_symbol=7319),
+        dict(AXES_16QAM_PPM, seed=218, timing=0.79, start_symbol=2386),
+    ]),
+    # 16QAM at 21.2 dB, +87.3 MHz, leaf clock 45.3 ppm slow, DGD of 0.33 T
+    # and rotation at 49 krad/s after it, four realizations
+    "acq_rot49k_16qam": dict(superframes=28, subcarriers=[
+        dict(seed=seed, mods=("16qam",), snr_db=21.2, linewidth_hz=200e3,
+             freq_hz=87.3e6, ppm=45.3, dgd_symbols=0.33, psp_theta=0.27,
+             psp_phi=4.11, rot_rate=49e3, rot_place="after", timing=timing,
+             start_symbol=start)
+        for seed, timing, start in ((3902, 0.94, 2883), (3903, 0.04, 381),
+                                    (3900, 0.75, 7237), (3901, 0.6, 2910))
+    ]),
+    # QPSK at DGDs of 0.43 T (14.8 dB) and 0.46 T (15.6 dB), the leaf clock
+    # 100 ppm fast, for a return after an outage (dgd_return_back below)
+    "dgd_return": dict(superframes=16, subcarriers=[
+        dict(seed=3650, mods=("qpsk",), snr_db=14.8, linewidth_hz=200e3,
+             freq_hz=-176.7e6, ppm=-100.0, dgd_symbols=0.43, psp_theta=2.29,
+             psp_phi=2.72, timing=0.56, start_symbol=1273),
+        dict(seed=3651, mods=("qpsk",), snr_db=15.6, linewidth_hz=200e3,
+             freq_hz=53.3e6, ppm=-100.0, dgd_symbols=0.46, psp_theta=2.6,
+             psp_phi=6.16, timing=0.35, start_symbol=6482),
+        dict(seed=3652, mods=("qpsk",), snr_db=14.8, linewidth_hz=200e3,
+             freq_hz=272.5e6, ppm=-100.0, dgd_symbols=0.43, psp_theta=1.23,
+             psp_phi=0.78, timing=0.5, start_symbol=3334),
+        dict(seed=3653, mods=("qpsk",), snr_db=15.6, linewidth_hz=200e3,
+             freq_hz=16.9e6, ppm=-100.0, dgd_symbols=0.46, psp_theta=0.58,
+             psp_phi=4.43, timing=0.32, start_symbol=2760),
+    ]),
     "mod_change": dict(superframes=8, subcarriers=[
         dict(seed=1901, mods=("qpsk", "qpsk", "qpsk", "qpsk", "qpsk",
                               "16qam"), snr_db=18.0, linewidth_hz=200e3,
@@ -468,6 +536,14 @@ CASES = {
              freq_hz=-70e6, ppm=-150.0, timing=0.4, start_symbol=3900),
     ]),
 }
+
+# The leaf of dgd_return after its outage, 100 ppm slow, with its own seed and
+# sampling phase
+CASES["dgd_return_back"] = dict(superframes=16, subcarriers=[
+    dict(entry, seed=entry["seed"] + 10, ppm=100.0, timing=timing, start_symbol=start)
+    for entry, timing, start in zip(CASES["dgd_return"]["subcarriers"], (0.81, 0.7, 0.1, 0.9),
+                                    (5120, 777, 7001, 4242))
+])
 
 # The third and fourth entries of the DGD matrix cases with their own seeds,
 # for builds of two subcarriers, so the RTL runs the whole matrix
