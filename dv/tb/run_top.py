@@ -78,22 +78,27 @@ def build(out, params, jobs):
         generics = [f"-GNSC={nsc}", f"-GP={p}", f"-GNTAPS={ntaps}",
                     f"-GSLOT_CYCLES={slot_cycles}", f"-GLEAD={lead}"]
     exe = mdir / f"V{top}"
-    # The slow-path files hold the constructors and the coverage tables,
-    # which run once, so they are compiled without optimization. They were
-    # most of the build time at -O1.
     # Every variable and memory starts from the random state that each run
     # seeds (run below), and explicit X assignments take random values too.
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+    # The C++ is written in one group per compile job.
+    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ps/1ps",
            "--x-assign", "unique", "--x-initial", "unique",
            "--coverage-line", "--coverage-user",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", *rtl, *sources,
            "-CFLAGS", f"-std=c++17 -I{ROOT}/dv/model/cpp",
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
            "--top-module", top, *generics, "-Mdir", str(mdir),
-           "-o", f"V{top}", "--build-jobs", str(jobs)]
+           "-o", f"V{top}", "--output-groups", str(jobs)]
+    # The compile runs after Verilator has exited, which frees its memory
+    # (2 GB for the default build) before the compilers start. The
+    # slow-path files hold the constructors and the coverage tables, which
+    # run once, so they are compiled without optimization. They were most
+    # of the build time at -O1.
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs),
+            "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as log:
-        ok = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+        ok = all(subprocess.run(step, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+                 for step in (cmd, make))
     return exe if ok and exe.exists() else None
 
 
@@ -235,14 +240,16 @@ def main():
         return 1
     # One pool of job tokens for builds and tests. A build takes two
     # compile jobs where four or more are given, else one, and the largest
-    # starts first, so the long default build holds one token from the
-    # start. The tests of a build start as soon as it is done, so the
-    # small builds' tests fill the tokens beside the long build.
+    # starts first with half the tokens, because its compile and then its
+    # tests are the longest chain. The tests of a build start as soon as it
+    # is done, so the small builds' tests fill the tokens beside the long
+    # build.
     def size(params):
         return 0 if isinstance(params[0], str) else params[0] * params[1] * params[2]
 
     builds = sorted({params for _, params, _, _ in tests}, key=size, reverse=True)
     share = 2 if opts.jobs >= 4 else 1
+    lead = max(share, opts.jobs // 2)
     exes = {}
     results = []
     case_locks = collections.defaultdict(threading.Lock)
@@ -339,7 +346,9 @@ def main():
 
     with ready:
         while queue or running[0]:
-            cost = share if queue and queue[0][0] == "build" else 1
+            cost = 1
+            if queue and queue[0][0] == "build":
+                cost = lead if queue[0][1] == builds[0] else share
             if queue and free[0] >= cost:
                 task = queue.pop(0)
                 free[0] -= cost
