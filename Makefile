@@ -14,10 +14,12 @@ VERILATOR    ?= verilator
 COV_FLAGS    := --coverage-line --coverage-user
 # Unit runs take seconds and their builds minutes, so the C++ is compiled
 # without optimization. The mutant runs use the same flags, which lets every
-# mutant baseline come from the compiler cache.
+# mutant baseline come from the compiler cache. Verilator would otherwise
+# group the C++ by the job count, so two groups are fixed, and a mutant
+# then recompiles only the group its line changes.
 VFLAGS       := --binary --timing --assert -Irtl -Wall -Wno-fatal \
                 --x-assign unique --x-initial unique -O2 $(COV_FLAGS) \
-                -CFLAGS -O0 --build-jobs $(JOBS)
+                -CFLAGS -O0 --output-groups 2 --build-jobs $(JOBS)
 
 # Verilator's generated makefiles compile through ccache where it is
 # installed, which makes the mutant builds and rebuilds of one unit cheap
@@ -206,16 +208,44 @@ coverage:
 	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv \
 	  $(COV_DIR)/report.txt dv/coverage/known.tsv
 
-# Unit builds four at a time with two compile jobs each, then the
-# top-level builds with every core
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# The default build's compile and its tests are the longest chain, so the
+# top-level runs start first and keep every core. The other checks run
+# beside them at the lowest priority and take the cores that the top-level
+# runs leave idle. The mutants follow the unit builds, whose objects they
+# take from the compiler cache. Each part runs to its end whatever the
+# others do, and its output is printed as each step ends. Coverage merges
+# the data of both parts. A part that fails leaves a mark in CI_DIR, and
+# make ci then names it and fails.
+CI_DIR       := $(BUILD)/ci
+CI_NICE      := nice -n 19
+
+.PHONY: ci-top ci-checks ci-formal ci-mutants
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) -j4 JOBS=2 test-unit test-py
-	$(MAKE) test-top
-	$(MAKE) coverage
-	$(MAKE) -j3 formal
-	$(MAKE) -j4 mutants
+	rm -rf $(CI_DIR)
+	mkdir -p $(CI_DIR)
+	$(MAKE) -j4 --output-sync=line --no-print-directory ci-top ci-formal ci-mutants
+	$(MAKE) coverage || touch $(CI_DIR)/coverage.failed
+	@failed=$$(cd $(CI_DIR) && ls *.failed 2>/dev/null | sed 's/\.failed$$//'); \
+	if [ -n "$$failed" ]; then echo "ci: failed:" $$failed; exit 1; fi; \
+	echo "ci: every part passed"
+
+ci-top:
+	$(MAKE) test-top || touch $(CI_DIR)/test-top.failed
+
+ci-checks:
+	$(CI_NICE) $(MAKE) lint || touch $(CI_DIR)/lint.failed
+	$(CI_NICE) $(MAKE) elab || touch $(CI_DIR)/elab.failed
+	$(CI_NICE) $(MAKE) -j4 JOBS=2 test-unit test-py || touch $(CI_DIR)/test-unit.failed
+
+ci-formal: ci-checks
+	$(CI_NICE) $(MAKE) -j3 formal || touch $(CI_DIR)/formal.failed
+
+ci-mutants: ci-checks
+	$(CI_NICE) $(MAKE) -j4 mutants || touch $(CI_DIR)/mutants.failed
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk

@@ -128,7 +128,7 @@ start=$(date +%s)
     cd "$dir" &&
         timeout "$MUT_BUILD_TIMEOUT" "$VERILATOR" --binary --timing --assert \
             -Irtl -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
-            --coverage-line --coverage-user -CFLAGS "$MUT_CFLAGS" --build-jobs "$MUT_JOBS" -Mdir obj \
+            --coverage-line --coverage-user -CFLAGS "$MUT_CFLAGS" --output-groups 2 --build-jobs "$MUT_JOBS" -Mdir obj \
             -f rtl/osd.f "${extra[@]}" "$tb_dir/tb_$tb_unit.sv" \
             --top-module "tb_$tb_unit" -o "Vtb_$tb_unit"
 ) >"$dir/build.log" 2>&1
