@@ -212,13 +212,13 @@ coverage:
 # Continuous integration
 # -----------------------------------------------------------------------------
 # The default build's compile and its tests are the longest chain, so the
-# top-level runs start first and keep every core. The other checks run
-# beside them at the lowest priority and take the cores that the top-level
-# runs leave idle. The mutants follow the unit builds, whose objects they
-# take from the compiler cache. Each part runs to its end whatever the
-# others do, and its output is printed as each step ends. Coverage merges
-# the data of both parts. A part that fails leaves a mark in CI_DIR, and
-# make ci then names it and fails.
+# top-level runs start first at normal priority. Lint, elaboration and the
+# unit and model tests run beside them under nice and take the cores those
+# runs leave idle. The proofs and the mutant runs have wall-clock limits,
+# so they wait for both parts, which leaves them the whole machine. The
+# mutants run one per core and take the unit builds' objects from the
+# compiler cache. Every part runs to its end, and a part that fails leaves
+# a mark in CI_DIR, which make ci names before it fails.
 CI_DIR       := $(BUILD)/ci
 CI_NICE      := nice -n 19
 
@@ -227,7 +227,7 @@ CI_NICE      := nice -n 19
 ci:
 	rm -rf $(CI_DIR)
 	mkdir -p $(CI_DIR)
-	$(MAKE) -j4 --output-sync=line --no-print-directory ci-top ci-formal ci-mutants
+	$(MAKE) -j4 --output-sync=line --no-print-directory ci-formal ci-mutants
 	$(MAKE) coverage || touch $(CI_DIR)/coverage.failed
 	@failed=$$(cd $(CI_DIR) && ls *.failed 2>/dev/null | sed 's/\.failed$$//'); \
 	if [ -n "$$failed" ]; then echo "ci: failed:" $$failed; exit 1; fi; \
@@ -239,13 +239,13 @@ ci-top:
 ci-checks:
 	$(CI_NICE) $(MAKE) lint || touch $(CI_DIR)/lint.failed
 	$(CI_NICE) $(MAKE) elab || touch $(CI_DIR)/elab.failed
-	$(CI_NICE) $(MAKE) -j4 JOBS=2 test-unit test-py || touch $(CI_DIR)/test-unit.failed
+	$(CI_NICE) $(MAKE) -k -j4 JOBS=2 test-unit test-py || touch $(CI_DIR)/test-unit.failed
 
-ci-formal: ci-checks
-	$(CI_NICE) $(MAKE) -j3 formal || touch $(CI_DIR)/formal.failed
+ci-formal: ci-top ci-checks
+	$(MAKE) -k -j3 formal || touch $(CI_DIR)/formal.failed
 
-ci-mutants: ci-checks
-	$(CI_NICE) $(MAKE) -j4 mutants || touch $(CI_DIR)/mutants.failed
+ci-mutants: ci-top ci-checks
+	$(MAKE) -k -j$(JOBS) mutants || touch $(CI_DIR)/mutants.failed
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
