@@ -844,3 +844,137 @@ review's findings, and all were mended.
      - minor
      - ``osd_demap`` opens no superframe in a cycle with ``ctl.lol`` high.
      - ``unit-osd_demap``, ``lol_cut``
+
+9 Review of the row shift, superframe end and return mends
+==========================================================
+
+Probes at the ports found the faults of rows 74, 75 and 78 in the landed
+design. The chained model, written from the unit documents, showed the
+fault of row 74 as well, so its cause lay in the specification of the
+engine and not in the RTL. Each mend was written into its unit document
+and reviewed from the documents alone by a reviewer who had no part in it.
+For the window rule of row 74 the reviewer worked a command beside
+in-flight updates, two contexts' commands in consecutive slots, the parity
+restart and every build of the sweep lists (3 to 16 slot cycles, a lead of
+3 to 15, 7 to 21 taps, P of 2, 4 and 8), and recomputed the DD updates that
+one command costs: 51 to 61 for a lone context of the default build, 20 to
+24 with four at once, and at most 171 at a lead of 15, against a DD count
+of 200 to 400. No fault was found in it. Rows 76, 77 and 79 were found
+while the mends were made, and row 80 by the model.
+
+A frame lock at the evaluation that names a row shift was also designed
+and reviewed for the acquisition time (row 81), but it was not taken.
+
+.. list-table:: Findings of the row shift, superframe end and return review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 74
+     - 16QAM at 18 dB, a DGD of T/2 with the principal states on the
+       polarization axes, one context of the default build alone: after
+       the ``shift_row`` of SYNC the shifted row's output, which carries
+       the leading polarization, tracked with 24 to 37 % of its bits wrong
+       while the other stayed at 0.05 to 0.2 %. The status showed 12.7 to
+       13.6 dB, 60 to 80 slip corrections and 64 to 128 header matches, so
+       no loss-of-lock rule fired. The engine's DD updates after a tap
+       change used windows that ``osd_mimo`` had equalized with the old
+       bank, whose references are decisions on the old output. For a
+       shifted row that output lies one symbol from the engine's own, so
+       the updates pulled the row back towards its old taps and it settled
+       in a mixture of two symbols.
+     - serious
+     - ``osd_upd`` takes DD updates only from current windows. A command
+       or the tap write of an apply-frequency marks the context stale and
+       every window it has buffered not current, the next load arms the
+       bank it writes, and the first window of that bank ends the stale
+       period (``osd_upd`` unit document, section 7.5, assertion
+       ``a_issue_current``). CMA and RDE are unchanged.
+     - ``unit-osd_upd`` (DD through a row shift, peak error energy 41
+       against 18,804 before), ``osd_upd_cap.iso``,
+       ``dgd_axes_shift_c0`` and ``c1``, ``dgd_axes_shift_c2`` and ``c3``
+       (``make test-acq``), ``dgd_half_psp0_b`` (``make test-dgd``), and
+       each polarization of every whole superframe held to a BER of 0.05
+       by ``sent_check.py`` and ``hold_check.py``
+   * - 75
+     - A frame-lock preset just after the free-running LAST beat, which had
+       ended a superframe in SYNC, let the LAST beat of the preset count
+       end the next superframe with no ``sof`` beat between the two ends,
+       and ``a_end_once`` stopped the simulation although the streams were
+       as specified (3 of 458 default-build runs).
+     - moderate
+     - A beat begins a count when it has ``sof`` set or its ``beat_idx``
+       is not one more than that of the previous valid beat, and
+       ``a_end_once`` requires such a beat between two ends. A clear that
+       cuts a superframe no longer excuses the next end (``osd_demap``
+       unit document, sections 7.2 and 9).
+     - ``unit-osd_demap`` (preset after LAST, preset onto LAST),
+       ``model_demap``
+   * - 76
+     - A preset inside the tail of a cut superframe would have made the
+       LAST beat of the preset count a tail beat, so that superframe would
+       have ended with no ``sf_closed`` and no status record.
+     - minor
+     - The tail ends at the first beat that begins a count.
+     - ``unit-osd_demap`` (preset inside a tail), ``test_model``
+   * - 77
+     - The superframe and gain accumulators of ``osd_demap`` restart only
+       at a ``sof`` beat, so the status record and the gain update of a
+       superframe begun by a preset also cover the beats of the superframe
+       before it.
+     - minor
+     - None. The behaviour is specified (``osd_demap`` unit document,
+       sections 4.3 and 6.1) and that superframe is never framed, so it
+       raises no header miss or low SNR. Known issue 57.
+     - reasoning, not run
+   * - 78
+     - A leaf that tracked with its clock 100 ppm fast came back 100 ppm
+       slow after four superframes of noise beats (QPSK at 14.8 and 15.6
+       dB, DGD of 0.43 and 0.46 T): TRACK after 86,112 and 71,568 symbols
+       from the return and once none in 131,048, against 32,768. Every
+       entry to CMA loaded the timing integrator with its last TRACK
+       value, 200 ppm from the returned leaf, and the loop does not pull in
+       from there while CMA settles near a DGD of T/2.
+     - serious
+     - ``osd_tr`` restarts the integrator and ``DELTA`` from zero at every
+       entry to CMA, so every attempt starts at most 100 ppm from the leaf,
+       as a first enable does (``osd_tr`` unit document, sections 7.7 and
+       7.8, interface 11.1).
+     - ``unit-osd_tr`` phase 8, assertion ``a_restart_from_zero``,
+       ``acq_dgd_return_c1``, ``acq_dgd_return_c0`` to ``c3`` (``make
+       test-acq``), ``dark_return``
+   * - 79
+     - A leaf that returns in the middle of an attempt after a long spell
+       of noise beats meets an integrator that has walked on noise in CMA.
+       On the chained model 2 of 32 returns after 8 superframes of noise
+       and 6 of 32 after 15 superframes missed 32,768 symbols.
+     - moderate
+     - None in this revision. The loop integrates noise windows at the
+       acquisition gains. Known issue 56.
+     - chained-model study outside the make targets
+   * - 80
+     - The README gave 7 of 672 lone misses of ``make study-acq`` where
+       the tree measured 9, and known issue 50 listed 8 of those 9.
+     - minor
+     - The README and known issue 50 give the figures of this revision
+       once and alike.
+     - ``make study-acq``
+   * - 81
+     - Every acquisition whose header search finds the two outputs one
+       symbol apart waits a superframe or more in SYNC for a find with the
+       rows aligned (``make study-acq``: ``dgd_half_psp22`` subcarrier 0
+       framed 16,312 symbols after SYNC, TRACK at 37,552).
+     - major
+     - Open. Locking the frame at the evaluation that names the shift,
+       with the shift direction chosen there and carried in the command,
+       cut the lone misses of the chained model from 8 to 5 of 672. It
+       entered TRACK a superframe before the floating-point receiver and
+       raised the fixed-point penalty of ``fxp_rot50k_after_dgd``,
+       ``fxp_rot50k_after_dgd_rot`` and ``fxp_rot50k_before_dgd_rot`` on
+       subcarrier 0 to 0.81, 0.43 and 0.33 dB mean, against 0.15, 0.11 and
+       0.10 dB without it, so it was not taken. Known issue 50.
+     - ``make study-acq``, the three penalty cases of ``make test-top``

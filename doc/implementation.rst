@@ -709,8 +709,13 @@ by ``make unit-osd_ram_1r1w``.
 
 Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>``
 on two or three cores under a limit on virtual memory (``PNR_MEMORY``, 14 GB
-by default), from the RTL of this revision and the constraints of section
-2, and read with ``scripts/pnr_report.py``. Cells are the placed standard
+by default), with the constraints of section 2, and read with
+``scripts/pnr_report.py``. ``osd_ctx`` and ``osd_regs`` were laid out from
+RTL that this revision leaves unchanged. ``osd_demap`` was laid out from the
+RTL of the previous revision. This revision changes its superframe end rule
+(a beat after a preset begins a count), and the layout of the new RTL was
+stopped by the host's out-of-memory killer in detailed routing, so its
+figures below are those of the earlier RTL. Cells are the placed standard
 cells without fill and tap cells, area is their area in square
 micrometres, and a net counts as routed when it has wires. Slack is the
 worst over every endpoint after extraction, in picoseconds. Run time is

@@ -240,8 +240,8 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        2^-11 on a DGD of T/2 and 2^-10.5 on white noise.
      - Measured on stimulus samples by a study script, not a make target.
        A leaf on noise beats is held by the integrator clamp at 152.6 ppm
-       and the restart from the last TRACK value (``dark_return``), not by
-       the threshold.
+       and by the restart of the integrator from zero at every entry to
+       CMA (``dark_return``), not by the threshold.
    * - 32
      - The floating-point receiver's own allowance check fails at the
        register reset of P = 8: CMA takes 1,022 updates to settle against
@@ -254,9 +254,13 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        targets (``make test-py``).
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
-       goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` of this
-       revision (42,382 cells placed in ``osd_demap``, every net routed, no
-       DRC violation, hold +4.5 ps at BC). ``osd_tr_interp`` (61,177 cells)
+       goal on ``osd_regs`` and ``osd_ctx``, whose RTL this revision leaves
+       unchanged, and on ``osd_demap`` of the previous revision (42,382
+       cells placed, every net routed, no DRC violation, hold +4.5 ps at
+       BC). The ``osd_demap`` of this revision, whose superframe end rule
+       changed, has no layout result: its run was killed by the host's
+       out-of-memory killer at 11.7 GB in the first detailed-routing
+       iteration while CI ran on the same machine. ``osd_tr_interp`` (61,177 cells)
        ran out of the run's 7 GB limit at 10 % of its first routing
        iteration in an earlier revision, and ``osd_mimo``, ``osd_tr``,
        ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
@@ -406,7 +410,7 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        slip in three beats told the two timings apart, but is not in the
        suite.
    * - 50
-     - The chained model misses the lone target in 9 of 672 acquisitions
+     - The chained model misses the lone target in 8 of 672 acquisitions
        and the four-at-once target in 4 of 672 on the acquisition cases of
        the default build, every subcarrier alone and all four at once at
        eight enable times (``make study-acq``). Alone, QPSK at 14 dB and a
@@ -418,33 +422,21 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        At once, 16QAM through the singular matrix takes 67,080 and 75,144
        symbols and once does not reach TRACK within ten superframes, and
        16QAM at T/2 takes 69,952. The median is 20,208 symbols alone and
-       34,008 at once.
+       34,080 at once.
      - All but one of these restarted CMA on the other parity,
        orthogonalized the taps, shifted a row or failed an attempt, the
-       other left the saddle of the singular matrix late, and most entered
-       SYNC just after a header, so the search waited most of a superframe.
-       The
-       register reset of P = 8 is the design change taken. An earlier
-       frequency estimate, a settle count that waits for the energy
-       average, a parity restart that keeps the polarization of the taps
-       and an earlier or later spread check were tried on the chained
-       model only and did not remove these.
-   * - 51
-     - ``acq_dgd_psp22_c1`` (16QAM at 18 dB, a DGD of T/2, -100 ppm, reduced
-       build) reaches TRACK after 33,564 symbols against the lone target of
-       32,768, the figure its known mark excuses (``make test-top``). It
-       entered SYNC at 10,120 symbols and found the header on the third
-       pass at 32,248. Before ties were kept out of the frequency detector
-       it took 25,376 symbols, after the ties had walked the frequency word
-       to about -3.6 MHz and the header was found on the second pass by
-       chance. Over 25 reseeded channels of this case on the reduced build,
-       10 missed the target with the tie rule of this revision against 5
-       before it (a study outside the make targets).
-     - The register reset of P = 8 was the design change for acquisition
-       time (entry 50) and leaves P = 4 unchanged. Two rules that zero the
-       detector input on a beat or a polarization with a tie were tried
-       and missed 10 and 9 of the 25 channels. No further attempt was made
-       in this revision.
+       other left the saddle of the singular matrix late. Three of the
+       lone misses found the headers one symbol apart and waited a
+       superframe or more for a find with the rows aligned. Locking the
+       frame at the find that names the shift removed those three on the
+       chained model (5 of 672 alone, median 18,560), but it entered TRACK
+       a superframe before the floating-point receiver and raised the
+       fixed-point penalty of ``fxp_rot50k_after_dgd``,
+       ``fxp_rot50k_after_dgd_rot`` and ``fxp_rot50k_before_dgd_rot`` to
+       0.81, 0.43 and 0.33 dB on subcarrier 0, so it was not taken. The
+       others leave CMA late (FOE at 22,000 to 26,000 symbols alone). The
+       register reset of P = 8 was the design change of the previous
+       revision.
    * - 52
      - The false frequency lock from unwrapper ties (a 16QAM channel at
        21.2 dB with rotation after a DGD of 0.33 T, input rotator on) is
@@ -498,3 +490,23 @@ entry is resolved, so a gap in the numbering is a resolved entry.
      - Found by reading the design while the unit documents were completed.
        No test reaches it: in TRACK the frame position is not preset again,
        and every loss of lock closes the superframe first. Not changed.
+   * - 56
+     - A leaf that comes back in the middle of an attempt after a long
+       spell of noise beats can miss the lone target. On the chained model
+       2 of 32 returns after 8 superframes of noise and 6 of 32 after 15
+       missed 32,768 symbols (worst 115,976), against none after 4
+       superframes (``acq_dgd_return_c0`` to ``c3``, ``make test-acq``).
+     - The timing integrator restarts from zero at every entry to CMA, but
+       within one attempt it integrates the noise windows at the
+       acquisition gains and can sit far from the leaf when it returns.
+       Measured by a study outside the make targets.
+   * - 57
+     - The superframe and gain accumulators of ``osd_demap`` restart only
+       at a ``sof`` beat, so the status record and the gain update of the
+       superframe begun by the preset at frame lock also cover the beats of
+       the superframe before it.
+     - Specified behaviour (``osd_demap`` unit document, sections 4.3 and
+       6.1). That superframe is never framed and never sent, so it raises no
+       header miss or low SNR, but its slip and header counts are not those
+       of one superframe. Found while the end rule of the frame-lock preset
+       was mended, not changed.
