@@ -32,8 +32,8 @@ entry is resolved, so a gap in the numbering is a resolved entry.
      - The fixed-point penalty misses 0.3 dB on
        ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
        and 50 krad/s after it, rotator off). Subcarrier 0 of the RTL fails
-       its attempts and reaches no TRACK in 15 superframes, where the
-       floating-point receiver tracks from superframe 6, subcarrier 1 is
+       its first attempts and reaches TRACK only in superframe 12, where
+       the floating-point receiver tracks from superframe 6, subcarrier 1 is
        4.00 dB below the model (mean, 4.40 dB worst) and subcarrier 3 1.15
        dB (mean, 2.10 dB worst), the figures its known marks excuse, while
        both receivers lose about 4 dB to the rotation (entry 7).
