@@ -206,33 +206,19 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 29 min 11 s on eight cores in this revision's run on a
+     - CI took 24 min 35 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
-       130 minutes of CPU time, and 1 h 14 min 48 s on two cores
-       (``taskset -c 0,1``, 144 minutes of CPU time, other jobs on the
-       other cores) on the tree before the last three edge-retry tests.
-       Both are within the limit of 120 minutes, and the eight-core run is
-       within the aim of half an hour by one minute only.
-     - Compilation is most of the time. This revision added eight
-       default-build and thirteen reduced-build top-level tests. The
-       earlier cuts still hold: the slow-path files are compiled
-       unoptimized, builds and tests share one pool of job tokens, the
-       equivalence proofs run outside CI and one sweep build runs in
-       ``make test-sweep``.
-   * - 30
-     - The requirement of a residual DGD of half a symbol at 100 ppm is
-       met on 11 of the 12 lone acquisitions of its matrix on the RTL
-       (14,284 to 25,952 symbols, ``acq_dgd_*``, ``make test-top``), and
-       ``acq_dgd_psp22_c1`` takes 33,564 (entry 51). Every case holds frame
-       lock for eight superframes or more (``dgd_half_psp*``, ``make
-       test-top``, and ``dgd_half_psp*_b``, ``make test-dgd``). On the
-       floating-point model all 12 pass (``test_osd_dgd_matrix.py``,
-       outside CI).
-     - ``acq_dgd_psp22_c1`` has passed and missed across revisions (52,404,
-       25,376 and now 33,564 symbols), and its cause was not pinned down:
-       the row shift takes its direction from the held centroid, but both
-       rows sat on the centre tap when the headers were found one symbol
-       apart.
+       118 minutes of CPU time, while another CI run pinned to two of the
+       cores ran beside it. The two-core time of this revision was not
+       measured to its end. The previous revision took 1 h 14 min 48 s on
+       two cores (``taskset -c 0,1``, 144 minutes of CPU time).
+     - Compilation is most of the time. The top-level runs now start
+       first and the other checks run beside them at low priority, which
+       took the eight-core time from 29 to under 25 minutes with three
+       more default-build tests. The earlier cuts still hold: the
+       slow-path files are compiled unoptimized, builds and tests share
+       one pool of job tokens, the equivalence proofs run outside CI and
+       one sweep build runs in ``make test-sweep``.
    * - 31
      - The determinant threshold of the timing detector does not separate
        noise windows from signal windows at 256 symbols: the median of the

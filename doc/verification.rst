@@ -350,7 +350,7 @@ The corner cases of the requirements and their tests are listed below.
    * - DGD of T/2 at 0, 22.5 and 45 degrees and +100 and -100 ppm
      - ``dgd_half_psp0``, ``dgd_half_psp22``, ``dgd_half_psp45``, and
        their ``_b`` cases in ``make test-dgd``, which together run the
-       twelve cases of the matrix, ``acq_dgd_*`` (known issue 30),
+       twelve cases of the matrix, ``acq_dgd_*``,
        ``make test-py``
        (``test_dgd_half_holds``), ``test_osd_dgd_matrix.py``
    * - a leaf that goes dark with noise beats and returns at another
