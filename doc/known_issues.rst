@@ -209,9 +209,11 @@ entry is resolved, so a gap in the numbering is a resolved entry.
      - CI took 24 min 35 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
        118 minutes of CPU time, while another CI run pinned to two of the
-       cores ran beside it. The two-core time of this revision was not
-       measured to its end. The previous revision took 1 h 14 min 48 s on
-       two cores (``taskset -c 0,1``, 144 minutes of CPU time).
+       cores ran beside it. With the present order, the tree before this
+       revision's RTL mends and new tests took 61 min 57 s on two cores
+       (``taskset -c 0,1``, 121 minutes of CPU time, other jobs on the
+       other cores), against 1 h 14 min 48 s in the former order. The
+       two-core time of this revision itself was not measured.
      - Compilation is most of the time. The top-level runs now start
        first and the other checks run beside them at low priority, which
        took the eight-core time from 29 to under 25 minutes with three

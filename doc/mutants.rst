@@ -124,9 +124,9 @@ whole continuation line, and always on its first match there.
 A row is run by ``scripts/mutants_run.sh ID`` from the repository root. The
 copy is placed in ``build/mut/ID/rtl`` (or under ``MUT_BUILD``), and the test
 is built with exactly the Verilator and C++ options of the Makefile's unit
-tests (C++ at ``-O0``), with one job. The build dominates the cost of a row,
-and with the same options every file that the fault leaves unchanged comes
-from the compiler cache (section 6.2). The test runs with the Makefile's plusargs
+tests (C++ at ``-O0`` in two groups), with one job. The build dominates the
+cost of a row, and with the same options every group that the fault leaves
+unchanged comes from the compiler cache (section 6.2). The test runs with the Makefile's plusargs
 (``+verilator+rand+reset+2 +verilator+seed+1``) under a wall-clock limit of
 600 s.
 
@@ -518,10 +518,11 @@ At ``-O0`` a row of ``osd_mimo`` cost about two minutes and a row of
 ``osd_regs`` about one minute on an idle machine when every row compiled
 from scratch. The unit tests now build with the same options, so the
 baseline of each unit comes from the compiler cache that ``make test``
-fills, and a row recompiles only the files that its fault changes. A row
-of ``osd_regs`` then built in 24 s and a row of ``osd_mimo`` in 69 s on a
-loaded machine (``make mutants``), and the whole table with its proofs
-took 705 s on six cores.
+fills, and a row recompiles only the group that its fault changes.
+Verilator would group the C++ by the job count, which differs between the
+unit tests and the rows, so both fix two groups. Alone on two cores with
+the cache of ``make test``, the baseline of ``osd_ctx`` then built in 4 s,
+M26 of ``osd_ctx`` in 7 s and M31 of ``osd_mimo`` in 27 s.
 
 6.3 Test bug in the slip repair
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
