@@ -509,6 +509,7 @@ module osd_cpr
   err_t [2-1:0][2-1:0] g1_err_re;
   err_t [2-1:0][2-1:0] g1_err_im;
   osd_sym_t [2-1:0][NT-1:0][2-1:0] g1_sym;
+  osd_sym_t [2-1:0][2-1:0] g1_ref;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,6 +521,7 @@ module osd_cpr
 
   always_ff @(posedge clk) begin
     g1_sym <= o_pick_s;
+    g1_ref <= dd_ref.ref_rot;
     for (int i = 0; i < 2; i++) begin
       for (int p = 0; p < 2; p++) begin
         g1_err_re[i][p] <= err_t'(dd_ref.ref_rot[i][p].re) - err_t'(o_pick_u[i][p].re);
@@ -531,7 +533,7 @@ module osd_cpr
   // ---------------------------------------------------------------------------
   // Tracker gradient products
   // ---------------------------------------------------------------------------
-  // With the error a + jb and the symbol c + jd, e conj(s) is
+  // With the error a + jb and the operand c + jd, e conj(x) is
   // c (a + b) - b (c - d) + j (c (a + b) - a (c + d)), exact like the four
   // real products it replaces.
   typedef logic signed [GPROD_W:0] gauss_t;
@@ -557,8 +559,14 @@ module osd_cpr
           for (int q = 0; q < 2; q++) begin
             gauss_t c;
             gauss_t d;
-            c = gauss_t'(g1_sym[i][t][q].re);
-            d = gauss_t'(g1_sym[i][t][q].im);
+            // The centre diagonal correlates with the reference for an unbiased row gain
+            if (t == CENTRE && p == q) begin
+              c = gauss_t'(g1_ref[i][p].re);
+              d = gauss_t'(g1_ref[i][p].im);
+            end else begin
+              c = gauss_t'(g1_sym[i][t][q].re);
+              d = gauss_t'(g1_sym[i][t][q].im);
+            end
             g2_c[i][t][p][q] <= c * (gauss_t'(g1_err_re[i][p]) + gauss_t'(g1_err_im[i][p]));
             g2_b[i][t][p][q] <= gauss_t'(g1_err_im[i][p]) * (c - d);
             g2_a[i][t][p][q] <= gauss_t'(g1_err_re[i][p]) * (c + d);

@@ -763,7 +763,7 @@ module tb_osd_cpr;
               cplx_t x;
               er = jb.ref_rot[i][p].re - jb.pick_u[i][p].re;
               ei = jb.ref_rot[i][p].im - jb.pick_u[i][p].im;
-              x  = jb.pick_s[i][t][q];
+              x  = (t == 1 && p == q) ? jb.ref_rot[i][p] : jb.pick_s[i][t][q];
               gre[t][p][q] += er * x.re + ei * x.im;
               gim[t][p][q] += ei * x.re - er * x.im;
             end
@@ -1508,10 +1508,12 @@ module tb_osd_cpr;
     run_past(r);
     check_case("before the reference", r, 1, 26, 32, 16);
 
-    // Slip in the reference's own beat or the beat after it, upward
+    // Slip in the reference's own beat or the beat after it, upward. The
+    // ramp takes 24 symbols so that the estimate follows it over pi/4 at
+    // offset P; at 16 symbols it stays on the branch boundary.
     case_start();
     r = ref_ahead(4);
-    slip(r - 32 + P - 8, 16, 1);
+    slip(r - 32 + P - 12, 24, 1);
     run_past(r);
     check_case("reference beat", r, 3, 1, 2 * P - 1, 16);
 
