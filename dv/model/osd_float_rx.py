@@ -677,10 +677,13 @@ class Lane:
             for k in range(3 if self.cfg.trk_taps == 3 else 1):
                 d = k - 1 if self.cfg.trk_taps == 3 else 0
                 grad[d + 1] = err @ np.conj(ext[:, np.array(picks) + 1 + d]).T
+            # The centre diagonal takes its gain against the reference, not
+            # the input. Against the input it settles at the least-squares
+            # gain, and a weak row then stays below the fixed 16QAM levels.
             # The phase estimate owns the row phase, so the centre diagonal
             # stays real. An adapted diagonal phase drifts, and the engine,
             # whose references follow the tracker, turns the taps after it.
-            grad[1, [0, 1], [0, 1]] = grad[1, [0, 1], [0, 1]].real
+            grad[1, [0, 1], [0, 1]] = np.sum(err * np.conj(ref[:, picks]), axis=1).real
             self.jones_pending.append((self.now + TRK_DELAY, self.trk_step * grad / 18.0))
 
         # look-ahead delay line ahead of the demapper
