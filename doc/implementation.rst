@@ -626,7 +626,7 @@ pieces of ``make pnr`` are listed below.
      - one slice of ``osd_mimo``
      - none
 
-7.1 Flow settings
+9.1 Flow settings
 -----------------
 
 The settings that differ from the platform defaults are listed below.
@@ -660,7 +660,7 @@ the change from estimated to extracted parasitics at BC, where hold is
 not repaired again after detailed routing. Without the margin
 ``osd_regs`` ended at -3.2 ps of hold slack at BC.
 
-7.2 Register files
+9.2 Register files
 ------------------
 
 ``osd_ram_1r1w`` maps a RAM over 4,096 bits to the platform's 1R1W
@@ -704,23 +704,19 @@ by ``make unit-osd_ram_1r1w``.
      - ``fakeregfile_32x46``
      - 6
 
-7.3 Results
+9.3 Results
 -----------
 
-Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>``
-on two or three cores under a limit on virtual memory (``PNR_MEMORY``, 14 GB
+Each piece was laid out alone with ``make pnr-piece PNR_PIECE=<piece>`` on
+two or three cores under a limit on virtual memory (``PNR_MEMORY``, 14 GB
 by default), with the constraints of section 2, and read with
 ``scripts/pnr_report.py``. ``osd_ctx`` and ``osd_regs`` were laid out from
-RTL that this revision leaves unchanged. ``osd_demap`` was laid out from the
-RTL of the previous revision. This revision changes its superframe end rule
-(a beat after a preset begins a count), and the layout of the new RTL was
-stopped by the host's out-of-memory killer in detailed routing, so its
-figures below are those of the earlier RTL. Cells are the placed standard
-cells without fill and tap cells, area is their area in square
-micrometres, and a net counts as routed when it has wires. Slack is the
-worst over every endpoint after extraction, in picoseconds. Run time is
-the sum of the flow's steps and memory the peak of any one step. The
-results are listed below.
+RTL that this revision leaves unchanged, and ``osd_demap`` from the RTL of
+this revision. Cells are the placed standard cells without fill and tap
+cells, area is their area in square micrometres, and a net counts as
+routed when it has wires. Slack is the worst over every endpoint after
+extraction, in picoseconds. Run time is the sum of the flow's steps and
+memory the peak of any one step. The results are listed below.
 
 .. list-table:: Layout results at 2,500 ps
    :header-rows: 1
@@ -746,15 +742,15 @@ results are listed below.
      - +7.5
      - 11.1 min, 1,899 MB
    * - ``osd_demap``
-     - 42,382
-     - 5,196
-     - 43,260 of 43,260
+     - 42,768
+     - 5,229
+     - 43,649 of 43,649
      - 0
-     - +22.3
-     - +63.1
-     - +1,070.6
-     - +4.5
-     - 65.4 min, 11,483 MB
+     - +11.4
+     - +69.4
+     - +1,057.2
+     - +1.8
+     - 47.2 min, 11,730 MB
    * - ``osd_regs``
      - 5,221
      - 638
@@ -766,15 +762,15 @@ results are listed below.
      - +6.4
      - 12.1 min, 2,622 MB
 
-The three pieces meet every goal. ``osd_demap`` needed the limit of
-14 GB on three cores and peaked at 11.5 GB in detailed routing. Hold
-buffers are a large share of the cells: 1,407 in ``osd_ctx``, 1,213 in
-``osd_regs`` (3,611 cells after synthesis) and 6,294 in ``osd_demap``.
-Under the former port constraints the same pieces took 1,119, 1,039 and
-5,884, so the virtual clock did not lower the count. The rise was not
-analysed.
+The three pieces meet every goal. ``osd_demap`` needed the limit of 14 GB
+on three cores and peaked at 11.7 GB in detailed routing. Hold buffers are
+a large share of the cells: 1,407 in ``osd_ctx``, 1,213 in ``osd_regs``
+(3,611 cells after synthesis) and 6,377 in ``osd_demap``. Under the former
+port constraints the same pieces took 1,119, 1,039 and 5,884
+(``osd_demap`` of an earlier revision), so the virtual clock did not lower
+the count. The rise was not analysed.
 
-7.4 Pieces not laid out
+9.4 Pieces not laid out
 -----------------------
 
 The other pieces have no layout result yet, as listed below.
@@ -800,7 +796,7 @@ The other pieces have no layout result yet, as listed below.
      - not run. No wrapper exists for them yet, and the register files
        of ``osd_upd`` and ``osd_acq`` have not been placed in a layout.
 
-7.5 Gate-level check
+9.5 Gate-level check
 --------------------
 
 ``make pnr-gl-reset`` simulates the routed netlist of each piece that

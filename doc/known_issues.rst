@@ -243,24 +243,19 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        targets (``make test-py``).
    * - 33
      - Layout (``make pnr``, one subcarrier, P = 2, 7 taps) has met every
-       goal on ``osd_regs`` and ``osd_ctx``, whose RTL this revision leaves
-       unchanged, and on ``osd_demap`` of the previous revision (42,382
-       cells placed, every net routed, no DRC violation, hold +4.5 ps at
-       BC). The ``osd_demap`` of this revision, whose superframe end rule
-       changed, has no layout result: its run was killed by the host's
-       out-of-memory killer at 11.7 GB in the first detailed-routing
-       iteration while CI ran on the same machine. ``osd_tr_interp`` (61,177 cells)
-       ran out of the run's 7 GB limit at 10 % of its first routing
-       iteration in an earlier revision, and ``osd_mimo``, ``osd_tr``,
-       ``osd_upd``, ``osd_acq`` and ``osd_cpr`` have no layout result
-       (implementation document, section 9).
+       goal on ``osd_regs``, ``osd_ctx`` and ``osd_demap`` (42,768 cells
+       placed, every net routed, no DRC violation, hold +1.8 ps at BC).
+       ``osd_tr_interp`` (61,177 cells) ran out of the run's 7 GB limit at
+       10 % of its first routing iteration in an earlier revision, and
+       ``osd_mimo``, ``osd_tr``, ``osd_upd``, ``osd_acq`` and ``osd_cpr``
+       have no layout result (implementation document, section 9).
      - Memory and run time. ``osd_demap`` routes only with a 14 GB limit
-       (11.5 GB peak), one ``osd_mimo_slice`` alone is 44,555 cells at
+       (11.7 GB peak), one ``osd_mimo_slice`` alone is 44,555 cells at
        this size, and the register files of ``osd_upd`` and ``osd_acq``
        have not been placed in a layout.
    * - 34
      - Hold repair adds about a third more cells to each laid-out piece
-       (1,407 buffers in ``osd_ctx``, 1,213 in ``osd_regs``, 6,294 in
+       (1,407 buffers in ``osd_ctx``, 1,213 in ``osd_regs``, 6,377 in
        ``osd_demap`` at clock tree synthesis), more than under the former
        port constraints (1,119, 1,039 and 5,884).
      - The 50 ps hold uncertainty. Timing the ports against a virtual
