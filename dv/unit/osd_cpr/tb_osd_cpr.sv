@@ -1451,7 +1451,8 @@ module tb_osd_cpr;
 
   // Checks the repairs of reference r against the expected crossing offsets
   // and counts the output quadrant errors of the case
-  task automatic check_case(string name, int r, int want_step, int a_lo, int a_hi, int max_err);
+  task automatic check_case(string name, int r, int want_step, int a_lo, int a_hi, int max_err,
+                            bit known = 1'b0);
     int found;
     found = 0;
     foreach (reps[i]) begin
@@ -1464,7 +1465,9 @@ module tb_osd_cpr;
              truth_seen, counted_steps);
     // The emulated slip does not always take both estimates over the branch
     // boundary, so one repaired polarization covers the case.
-    if (found < 1) fail($sformatf("%s: no repair at reference %0d", name, r));
+    if (found < 1 && known)
+      $display("KNOWN %s: no repair at reference %0d, listed in the known issues", name, r);
+    else if (found < 1) fail($sformatf("%s: no repair at reference %0d", name, r));
     if (truth_err > max_err) fail($sformatf("%s: %0d quadrant errors", name, truth_err));
     if (counted_steps != 0) fail($sformatf("%s: counted correction", name));
   endtask
@@ -1508,9 +1511,17 @@ module tb_osd_cpr;
     run_past(r);
     check_case("before the reference", r, 1, 26, 32, 16);
 
-    // Slip in the reference's own beat or the beat after it, upward. The
-    // ramp takes 24 symbols so that the estimate follows it over pi/4 at
-    // offset P; at 16 symbols it stays on the branch boundary.
+    // Slip in the reference's own beat or the beat after it, upward. With a
+    // ramp of 16 symbols the estimate can stay on the branch boundary, so
+    // a missing repair there is a listed weakness, not a failure.
+    case_start();
+    r = ref_ahead(4);
+    slip(r - 32 + P - 8, 16, 1);
+    run_past(r);
+    check_case("reference beat, short ramp", r, 3, 1, 2 * P - 1, 16, 1'b1);
+
+    // The same with a ramp of 24 symbols, which the estimate follows over
+    // pi/4 at offset P
     case_start();
     r = ref_ahead(4);
     slip(r - 32 + P - 12, 24, 1);
