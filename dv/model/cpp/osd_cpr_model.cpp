@@ -491,6 +491,8 @@ void Cpr::track(Beat& b) {
           const Sym& s = sym(n);
           int64_t m = static_cast<int64_t>(n) + d;
           Cplx x = m < 0 ? Cplx() : sym(static_cast<uint64_t>(m)).s[q];
+          // The centre diagonal correlates with the reference, which gives an unbiased row gain.
+          if (d == 0 && p == q) x = b.ref.ref[i][p];
           int64_t ere = b.ref.ref[i][p].re - s.u[p].re;
           int64_t eim = b.ref.ref[i][p].im - s.u[p].im;
           gre += ere * x.re + eim * x.im;
