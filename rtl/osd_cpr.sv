@@ -75,9 +75,13 @@ module osd_cpr
     return rounded[J_W-1:0];
   endfunction
 
+  // Jacc stops at the range that J16 can show, so it never winds up past
+  // the applied tap while a row is dark.
+  localparam int unsigned JACC_LIM_W = J_W + JACC_FR - J_FR;
+
   function automatic jacc_t sat_jacc(input logic signed [JACC_W+1:0] v);
-    if (v > (JACC_W + 2)'((1 <<< (JACC_W - 1)) - 1)) return {1'b0, {(JACC_W - 1) {1'b1}}};
-    if (v < -(JACC_W + 2)'(1 <<< (JACC_W - 1))) return {1'b1, {(JACC_W - 1) {1'b0}}};
+    if (v > (JACC_W + 2)'((1 <<< (JACC_LIM_W - 1)) - 1)) return jacc_t'((1 <<< (JACC_LIM_W - 1)) - 1);
+    if (v < -(JACC_W + 2)'(1 <<< (JACC_LIM_W - 1))) return -jacc_t'(1 <<< (JACC_LIM_W - 1));
     return v[JACC_W-1:0];
   endfunction
 

@@ -11,11 +11,12 @@ symbol of every beat, measures the output gain and the EVM-based SNR of every
 superframe and the SNR of the short window that qualifies TRACK, counts header
 matches and slip corrections, and frames the two output streams.
 
-The equalizer and the polarization tracker settle to the MMSE solution,
-whose gain lies below one by about the noise to signal ratio (0.955 at
-13.9 dB). The 16QAM reference levels are therefore scaled by the lane's own
-measured output gain, so that the inner decision boundaries follow the
-symbols. The gain is measured by decision-directed averaging over the
+The output gain of a lane is not exactly one. The equalizer settles near
+the MMSE solution, whose gain lies below one by about the noise to signal
+ratio, and the polarization tracker scales each row toward the reference
+levels (``osd_cpr`` unit document, section 4.5). The 16QAM reference levels
+are therefore scaled by the lane's own measured output gain, so that the
+inner decision boundaries follow the symbols. The gain is measured by decision-directed averaging over the
 payload of every superframe of either modulation, and it changes only at the
 last beat of a superframe.
 

@@ -808,9 +808,9 @@ module tb_osd_cpr;
             j16_re[t][p][q] = sat((longint'(jacc_re[t][p][q]) + 4) >>> 3, 16);
             j16_im[t][p][q] = sat((longint'(jacc_im[t][p][q]) + 4) >>> 3, 16);
             if (upd) begin
-              jacc_re[t][p][q] = sat(jacc_re[t][p][q] + (gre[t][p][q] >>> trk_step), 24);
+              jacc_re[t][p][q] = sat(jacc_re[t][p][q] + (gre[t][p][q] >>> trk_step), 19);
               if (t != 1 || p != q)
-                jacc_im[t][p][q] = sat(jacc_im[t][p][q] + (gim[t][p][q] >>> trk_step), 24);
+                jacc_im[t][p][q] = sat(jacc_im[t][p][q] + (gim[t][p][q] >>> trk_step), 19);
             end
           end
         end
