@@ -67,7 +67,7 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        and the RTL slips more often than the floating-point receiver
        (entry 40).
    * - 5
-     - The tracking penalty at 50 krad/s is 0.47 dB on the floating-point
+     - The tracking penalty at 50 krad/s is 0.46 dB on the floating-point
        model with the three-tap tracker at P = 8 and 11 taps
        (``test_tracking_penalty_50krad``, ``make test-py``), against 0.61 dB
        with one tap.
@@ -363,15 +363,24 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        row's peak need the peak index from ``osd_upd`` and 288 multipliers
        instead of 192.
    * - 47
-     - The unit testbench of ``osd_cpr`` built at P = 4 by hand fails two
-       repair checks (the reference-beat and gap cases), while every
-       output equals its model. CI runs it at P = 8 only.
-     - It fails in the same way with and without the alternating tie rule
-       of entry 40. Not analysed.
+     - The unit testbench of ``osd_cpr`` built by hand at P = 4 fails two
+       repair checks (the reference-beat and gap cases) and at P = 2 two
+       others (the mid-period and reference-beat cases), while every
+       output equals its model. CI runs it at P = 8 only, where the
+       reference-beat slip with a ramp of 16 symbols leaves the estimate
+       on the branch boundary, with 8 quadrant errors and no repair, which
+       the testbench reports as known beside the same slip with a ramp of
+       24 symbols, which is repaired.
+     - The estimate does not take the emulated slip in these cases, so
+       there is no slip to repair. The P = 4 failures are the same with
+       and without the alternating tie rule of entry 40 and with either
+       centre gain of the tracker (``osd_cpr`` unit document, section 4.5).
+       Not analysed further.
    * - 48
      - The tables of ``make study-16qam``, ``make study-dgd``, ``make
        study-rot``, ``make study-slips`` and ``make study-window`` in the
-       unit documents were measured before the floating-point receiver
+       unit documents were measured before the tracker's centre gain was
+       adapted against the reference, and before the floating-point receiver
        took the register reset steps and started on input sample 1 as
        ``osd_tr`` does. A run of the rotator study on this revision (nine
        superframes instead of six) left several 16QAM cases without a
