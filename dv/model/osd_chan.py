@@ -66,6 +66,7 @@ class ChanCfg:
     long_gaps: tuple = ()            # (symbol, cycles) extra input gaps
     timing: float = 0.0              # static delay in symbol periods
     rms: float = TARGET_RMS
+    rolloff: float = ROLLOFF         # root-raised cosine of both filters
 
 
 def mod_of_sf(cfg, sf):
@@ -210,7 +211,7 @@ def make_channel(cfg):
     root = np.random.SeedSequence(cfg.seed)
     rng_bits, rng_noise, rng_phase, rng_fill = [np.random.default_rng(s) for s in root.spawn(4)]
     frame = make_frame(cfg, rng_bits)
-    taps = rrc_taps()
+    taps = rrc_taps(cfg.rolloff)
 
     # pulse shaping
     n_samples = cfg.n_symbols * SPS

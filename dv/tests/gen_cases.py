@@ -629,8 +629,10 @@ def write_case(name, nsc, p, out, superframes=None):
         meta = dict(case=name, subcarrier=sc, p=p, nsc=nsc,
                     cycles=stim["valid"].size, beats=int(stim["valid"].sum()),
                     symbols=cfg.n_symbols, gain=f"{stim['gain']:.6f}",
-                    rolloff=osd_chan.ROLLOFF)
+                    rolloff=cfg.rolloff)
         for key, value in vars(cfg).items():
+            if key == "rolloff":
+                continue
             if key == "mods":
                 value = ",".join(value)
             elif key == "jones" and value is not None:
