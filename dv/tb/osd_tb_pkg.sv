@@ -541,6 +541,8 @@ package osd_tb_pkg;
     bit                    sent_watch         [4];  // whole superframes end in TRACK
     int                    sent_matches       [4];
     longint unsigned       sent_whole         [4];
+    bit                    sent_short_known   [4];  // a short header count is on the known list
+    longint unsigned       sent_short         [4];
     bit                    cut_open           [4];  // the last record ended a cut superframe
     longint unsigned       cut_sof_cycle      [4];
     longint unsigned       cut_sof_beats      [4];
@@ -556,6 +558,8 @@ package osd_tb_pkg;
         first_track_cycle[c] = -1;
         hdr_thresh_known[c] = 1'b0;
         sent_watch[c] = 1'b0;
+        sent_short_known[c] = 1'b0;
+        sent_short[c] = 0;
         cut_open[c] = 1'b0;
         cut_ends[c] = 0;
       end
@@ -756,14 +760,20 @@ package osd_tb_pkg;
                           last_tlast_cycle[c],
                           r.state
                           ));
-          else if (r.hdr_matches < sent_matches[c])
-            osd_log::fail($sformatf(
-                          "lane %0d: superframe sent whole in TRACK, TLAST in cycle %0d, with %0d header matches, threshold %0d",
-                          c,
-                          last_tlast_cycle[c],
-                          r.hdr_matches,
-                          sent_matches[c]
-                          ));
+          else if (r.hdr_matches < sent_matches[c]) begin
+            sent_short[c]++;
+            if (sent_short_known[c])
+              $display("SENT KNOWN context %0d: superframe sent whole in TRACK, TLAST in cycle %0d, with %0d header matches, threshold %0d, excused by the known-issues list",
+                       c, last_tlast_cycle[c], r.hdr_matches, sent_matches[c]);
+            else
+              osd_log::fail($sformatf(
+                            "lane %0d: superframe sent whole in TRACK, TLAST in cycle %0d, with %0d header matches, threshold %0d",
+                            c,
+                            last_tlast_cycle[c],
+                            r.hdr_matches,
+                            sent_matches[c]
+                            ));
+          end
         end
         if (sf_cut[c]) begin
           cut_open[c]      = 1'b1;
@@ -2839,13 +2849,27 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sent_track: a case run in full, whole superframes only in TRACK
     // -------------------------------------------------------------------------
-    // With +acq_lone=<c> only context c is enabled.
+    // With +acq_lone=<c> only context c is enabled. With +enable_line=<n>
+    // its first enable write has its setup phase with stimulus line n
+    // (from 0), as the chained model's C@n places it, because some faults
+    // of a lone context appear only at a given enable time.
     task test_sent_track();
       int       sfs = 4;
       int       lone = -1;
+      int       line = -1;
+      string    known_header = "";
       bit [3:0] set = 4'hF;
       void'($value$plusargs("sfs=%d", sfs));
+      void'($value$plusargs("known_header=%s", known_header));
       if ($value$plusargs("acq_lone=%d", lone)) set = 4'(1 << lone);
+      for (int c = 0; c < cfg.nsc; c++) sb.sent_short_known[c] = listed(known_header, c);
+      if ($value$plusargs("enable_line=%d", line)) begin
+        // line k is driven at the falling edge that sees cycle k + 1
+        if (lone < 0 || vif.cycle > longint'(line))
+          $fatal(1, "enable_line=%0d needs +acq_lone and a line after the reset, now cycle %0d",
+                 line, vif.cycle);
+        while (vif.cycle < longint'(line)) @(negedge vif.clk);
+      end
       enable_all(set);
       for (int c = 0; c < cfg.nsc; c++) if (set[c]) watch_sent(c);
       wait_cycles(longint'(sfs) * sf_cycles());
@@ -2856,6 +2880,9 @@ package osd_tb_pkg;
         if (sb.sent_whole[c] < 2)
           osd_log::fail($sformatf("sent_track: context %0d sent %0d whole superframes", c,
                                   sb.sent_whole[c]));
+        if (sb.sent_short_known[c] && sb.sent_short[c] == 0)
+          $display("SENT EXEMPTION NOT NEEDED context %0d: every whole superframe has its header count",
+                   c);
       end
     endtask
 

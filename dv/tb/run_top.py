@@ -176,8 +176,9 @@ def known_marks(expect, plusargs):
 def post_check(exe, params, args, log, marks):
     """+post=SCRIPT[,SCRIPT] runs dv/tests/SCRIPT.py after the test.
 
-    The script gets the build, the case and the stream dumps of the test, and
-    its output is added to the test log. Returns (ok, excused, not needed):
+    The script gets the build, the case and the stream dumps of the test,
+    and +min_sfs=<n> as the count of whole superframes it needs, and its
+    output is added to the test log. Returns (ok, excused, not needed):
     ok when every script exits with 0, or with 3 where marks excuse one of
     its figures, excused when one did exit with 3, and the lines of exempt
     subcarriers that met their figure.
@@ -191,6 +192,8 @@ def post_check(exe, params, args, log, marks):
     for key, flag in (("sts_dump", "--sts"), ("llr_dump", "--llr")):
         if key in opts:
             cmd += [flag, str(exe.parent / opts[key])]
+    if "min_sfs" in opts:
+        cmd += ["--min-sfs", opts["min_sfs"]]
     # The floating-point model runs with the register writes of the test
     model_cfg = []
     if "ctx_rot" in opts:

@@ -16,6 +16,9 @@ polarization. A zero LLR counts as half an error, as in llr_ber.py. A wrong
 frame position, quadrant or polarization gives a BER of 0.25 or more on the
 polarization concerned. Every context with a status record must send at
 least --min-sfs whole superframes.
+
+--known ber:C[,C] excuses a BER above the limit on the subcarriers named,
+which then exit with 3 instead of 1. Every other figure still fails them.
 """
 
 import bisect
@@ -30,9 +33,11 @@ SF_BER_LIMIT = 0.05
 
 def main(argv=None):
     parser = osd_dumps.arguments(__doc__, ("sts", "llr"))
+    parser.add_argument("--known", action="append", default=[], metavar="ber:C[,C]")
     args = parser.parse_args(argv)
 
     try:
+        known = llr_ber.Known(args.known, "ber", "SENT", args.nsc)
         subcarriers, beats, head, llr = osd_dumps.load_all(args)
     except DumpError as exc:
         print(f"SENT ERROR {exc}")
@@ -49,6 +54,7 @@ def main(argv=None):
             continue
         sent = llr_ber.superframes(head, llr, c, args.p)
         good = 0
+        worst = 0.0
         for values, mask, mod16, sof_cycle, last_cycle in sent:
             at = bisect.bisect_left(cycles, last_cycle + 1)
             record = records[at] if at < len(records) and cycles[at] == last_cycle + 1 else None
@@ -70,18 +76,23 @@ def main(argv=None):
                 print(f"SENT FAIL ctx {c}: superframe ending at {last_cycle} sent whole in state "
                       f"{state}")
                 ok = False
+            wrong = False
             for pol, value in zip("XY", ber):
                 if value > SF_BER_LIMIT:
-                    print(f"SENT FAIL ctx {c}: BER {value:.3e} of {pol} above {SF_BER_LIMIT}")
-                    ok = False
-            good += ok
+                    wrong = True
+                    if c not in known.contexts:
+                        print(f"SENT FAIL ctx {c}: BER {value:.3e} of {pol} above {SF_BER_LIMIT}")
+                        ok = False
+            worst = max(worst, *ber)
+            good += ok and not wrong
             failed |= not ok
         if len(sent) < args.min_sfs:
             print(f"SENT FAIL ctx {c}: {len(sent)} whole superframes sent, {args.min_sfs} needed")
             failed = True
+        failed |= known.fails(c, worst > SF_BER_LIMIT,
+                              f"worst BER {worst:.3e} of a polarization, limit {SF_BER_LIMIT}")
         print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data")
-    print("SENT FAILED" if failed else "SENT PASSED")
-    return 1 if failed else 0
+    return known.verdict(failed)
 
 
 if __name__ == "__main__":
