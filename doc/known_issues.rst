@@ -498,3 +498,34 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        header miss or low SNR, but its slip and header counts are not those
        of one superframe. Found while the end rule of the frame-lock preset
        was mended, not changed.
+   * - 58
+     - 16QAM at 14 dB with a roll-off of 0.29, zero linewidth and a fixed
+       real polarization rotation, one context alone on the default build,
+       keeps one polarization wrong in every whole superframe that it sends
+       in TRACK (``rolloff_16qam_c0`` to ``c2``, ``make test-acq``). The
+       BER of that polarization is 0.24 to 0.30 (X, subcarrier 0), 0.29 to
+       0.31 (Y, subcarrier 1) and 0.28 to 0.34 (Y, subcarrier 2), against
+       0.012 to 0.019 on the other, and 1 to 3 of the 4 superframes of each
+       test carry 64 to 94 header matches against the threshold of 96. These
+       BER and header figures are what the known marks excuse. The status
+       SNR stays at 12.1 to 12.5 dB, above the reset ``snr_thresh`` of
+       10 dB, so the context keeps its lock. Subcarrier 3, a channel of the
+       same kind, is tracked with a BER of 0.011 to 0.014
+       (``rolloff_16qam_c3``).
+     - A decision-directed state of one polarization. On the chained model
+       the engine output of that polarization settles at a gain of about
+       0.8 and a lower SNR, the per-polarization phase search of
+       ``osd_cpr`` wanders on the shrunken constellation, and the DD
+       references taken from its decisions keep the main tap of that row
+       low. The state starts from a drop of the main tap in the last CMA
+       slots before SYNC, which RDE and DD do not recover. Whether it forms
+       depends on the channel realization, the enable line and the reset
+       length, which is why each test fixes its enable line and seed: on
+       96 random channels of this kind 3 showed it at one enable time,
+       and moving the enable by one line removes it or brings it to
+       another channel. No register value removes it. The floating-point
+       receiver, run alone on the three channels at 64 enable times each,
+       never keeps such a state: on the channel of subcarrier 1 two enable
+       times leave Y at a BER of 0.052 and 0.070 in the first superframe in
+       TRACK, which falls to 0.016 by the fourth, and every other superframe
+       is at 0.019 or below.

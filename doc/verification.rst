@@ -185,6 +185,12 @@ below.
        T/2 on the axes with no clock offset and with the leaf clock 100 ppm
        fast, and 16QAM at 21.2 dB with a DGD of 0.33 T and 49 krad/s after
        it (input rotator on)
+   * - ``rolloff_16qam_c0`` to ``c3``
+     - one context of the default build on 16QAM at 14 dB with a roll-off
+       of 0.29 and a fixed real rotation, enabled at a given stimulus line;
+       at least four whole superframes in TRACK, each with its header count
+       and a BER below 0.05 on each polarization (``sent_check.py``).
+       Subcarriers 0 to 2 miss the BER and header figures (known issue 58)
    * - ``acq_dgd_return_c0`` to ``c3``
      - a lone tracking context of the default build on noise beats for four
        superframes, in TRACK again within 32,768 symbols of its return with
@@ -401,7 +407,8 @@ acquisition to TRACK with every unit and the chained model checked.
 ``make test-dgd`` runs the held-lock tests of the second half of the DGD
 matrix (``dv/tests/dgd.list``) on the reduced build, about 35 s each.
 ``make test-acq`` runs the lone acquisitions and the held data at DGDs near
-T/2 of ``dv/tests/acq.list`` on the default build, 10 to 40 s each, of which
+T/2 and at a roll-off of 0.29 of ``dv/tests/acq.list`` on the default
+build, 10 to 40 s each, of which
 ``dgd_axes_shift_c0``, ``dgd_axes_shift_c1`` and ``acq_dgd_return_c1`` also
 run in CI from ``dv/tests/top.list``. The unit testbenches cover P = 2, 4
 and 8 and 7, 11, 17 and 21 taps between them.
@@ -692,6 +699,41 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
        back-to-back beats at -150 ppm, each time into BACKOFF with
        ``failures`` from 0 to 1 and 1 to 2, ``lol_count`` 0
      - 15 s
+
+The held data of 16QAM at 14 dB and a roll-off of 0.29 (``make test-acq``,
+default build, one context alone) is listed below. Each test sends four
+whole superframes in TRACK, five for subcarrier 3, and its status records
+equal those of the chained model run alone with the same reset length and
+enable line. The BER is that of the worse polarization.
+
+.. list-table:: Held data at a roll-off of 0.29
+   :header-rows: 1
+
+   * - Test
+     - TRACK (cycle)
+     - BER per superframe
+     - Header matches
+     - Outcome
+   * - ``rolloff_16qam_c0``
+     - 3,257
+     - X 0.295, 0.259, 0.240, 0.254
+     - 121, 90, 114, 81
+     - known (issue 58)
+   * - ``rolloff_16qam_c1``
+     - 2,619
+     - Y 0.305, 0.294, 0.292, 0.288
+     - 117, 94, 121, 112
+     - known (issue 58)
+   * - ``rolloff_16qam_c2``
+     - 3,008
+     - Y 0.336, 0.300, 0.326, 0.280
+     - 81, 114, 92, 64
+     - known (issue 58)
+   * - ``rolloff_16qam_c3``
+     - 2,071
+     - 0.014, 0.013, 0.013, 0.012, 0.011
+     - 128 in each
+     - pass
 
 8 Coverage
 ==========

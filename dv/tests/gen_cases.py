@@ -29,6 +29,12 @@ Q4 = math.pi / 4
 SINGULAR_JONES = ((1 / math.sqrt(2), 1j / math.sqrt(2)),
                   (1j / math.sqrt(2), 1 / math.sqrt(2)))
 
+
+def real_rotation(angle):
+    """Fixed Jones matrix of a real rotation, X to cos X + sin Y."""
+    return ((np.cos(angle), -np.sin(angle)), (np.sin(angle), np.cos(angle)))
+
+
 # ------------------------------------------------------------------------------
 # Carrier paths
 # ------------------------------------------------------------------------------
@@ -534,6 +540,23 @@ CASES = {
     "sync_flush_repeat": dict(superframes=26, subcarriers=[
         dict(seed=3811, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
              freq_hz=-70e6, ppm=-150.0, timing=0.4, start_symbol=3900),
+    ]),
+    # 16QAM at 14 dB, roll-off 0.29, zero linewidth and a fixed real rotation,
+    # where the chained model leaves one polarization of subcarriers 0 to 2
+    # about 30 % wrong in TRACK and tracks subcarrier 3
+    "rolloff_16qam": dict(superframes=8, subcarriers=[
+        dict(seed=29208532, mods=("16qam",), snr_db=14.0, rolloff=0.29,
+             freq_hz=-284010431.60899496, jones=real_rotation(0.8036495213817517),
+             timing=0.21062139492425813, start_symbol=2281),
+        dict(seed=189614832, mods=("16qam",), snr_db=14.0, rolloff=0.29,
+             freq_hz=283958335.8053669, jones=real_rotation(1.8636273428608416),
+             timing=0.1846491346005984, start_symbol=6392),
+        dict(seed=48116939, mods=("16qam",), snr_db=14.0, rolloff=0.29,
+             freq_hz=-28935723.23365861, jones=real_rotation(0.5724548587030417),
+             timing=0.013168931650757054, start_symbol=5052),
+        dict(seed=402046136, mods=("16qam",), snr_db=14.0, rolloff=0.29,
+             freq_hz=-30363902.491391778, jones=real_rotation(0.17350059602312556),
+             timing=0.6497696544369098, start_symbol=7777),
     ]),
 }
 
