@@ -491,6 +491,9 @@ void Cpr::track(Beat& b) {
           const Sym& s = sym(n);
           int64_t m = static_cast<int64_t>(n) + d;
           Cplx x = m < 0 ? Cplx() : sym(static_cast<uint64_t>(m)).s[q];
+          // The real centre diagonal is adapted against the reference, not
+          // the input, so a shrunken row is scaled back to the nominal level.
+          if (d == 0 && p == q) x = b.ref.ref[i][p];
           int64_t ere = b.ref.ref[i][p].re - s.u[p].re;
           int64_t eim = b.ref.ref[i][p].im - s.u[p].im;
           gre += ere * x.re + eim * x.im;
