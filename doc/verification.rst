@@ -158,6 +158,14 @@ below.
        in TRACK again within 32,768 symbols of its return at -100 ppm from
        +100 ppm, and the streams of the three other contexts are
        bit-identical to a run without the outage
+   * - ``fade_track``
+     - 16QAM at 18 dB faded by 20 dB for two superframes in TRACK, shorter
+       than the loss-of-lock rules, beside a subcarrier without a fade; the
+       faded context holds TRACK, and every whole superframe after the
+       fade has a BER below 0.05 on each polarization (``sent_check.py``,
+       ``hold_check.py``). The fade ends 512 symbols before a superframe
+       begins, so that superframe holds most of the recovery of the
+       tracker's centre gain
    * - ``acq_four_dgd_full``
      - four at once on the default build within 65,536 symbols, one
        subcarrier at a DGD of T/2 and +100 ppm
@@ -356,6 +364,9 @@ The corner cases of the requirements and their tests are listed below.
    * - a leaf that goes dark with noise beats and returns at another
        sampling offset
      - ``dark_return``
+   * - a tracking leaf that fades below the noise for less than the
+       loss-of-lock rules
+     - ``fade_track``
    * - a slip on a pilot
      - ``unit-osd_cpr``, ``corner_slip_pilot``
    * - a gap that splits a phase-search window
@@ -692,6 +703,27 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
        back-to-back beats at -150 ppm, each time into BACKOFF with
        ``failures`` from 0 to 1 and 1 to 2, ``lol_count`` 0
      - 15 s
+
+The fade test is listed below with its outcome. With the tracker
+accumulators saturating at 24 bits instead of 19, the same case gives a
+BER of 0.065 (X) and 0.067 (Y) in superframe 10 and an SNR of 8.72 dB in
+its record, so the test fails.
+
+.. list-table:: Fade test
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Outcome
+     - Run time
+   * - ``fade_track``
+     - 2, 4, 7
+     - pass, TRACK held with no loss of lock, records of superframes 8 and
+       9 at 4.15 and 3.41 dB with 67 and 26 header matches, superframe 10
+       at a BER of 0.026 (X) and 0.028 (Y) with 91 header matches and
+       13.56 dB, then 17.2 to 17.4 dB. Subcarrier 1's streams are
+       bit-identical to a run without the fade
+     - 21 s
 
 8 Coverage
 ==========

@@ -64,6 +64,7 @@ class ChanCfg:
     jumps: tuple = ()                # (symbol, rad) carrier phase steps
     freq_steps: tuple = ()           # (symbol, Hz) new carrier offset from there
     long_gaps: tuple = ()            # (symbol, cycles) extra input gaps
+    fades: tuple = ()                # (symbol, symbols, dB) signal loss before the noise
     timing: float = 0.0              # static delay in symbol periods
     rms: float = TARGET_RMS
 
@@ -166,6 +167,13 @@ def resample(x, position, half=24):
     return out
 
 
+def resample_mask(mask, position):
+    """Flags of the nearest channel samples, or None for none."""
+    if mask is None:
+        return None
+    return mask[np.clip(np.round(position).astype(np.int64), 0, mask.size - 1)]
+
+
 # ------------------------------------------------------------------------------
 # Polarization
 # ------------------------------------------------------------------------------
@@ -228,6 +236,14 @@ def make_channel(cfg):
     if cfg.jones is not None:
         x = np.asarray(cfg.jones, dtype=complex) @ x
 
+    # fades
+    clear = None
+    if cfg.fades:
+        clear = np.ones(n_samples, dtype=bool)
+        for symbol, length, loss_db in cfg.fades:
+            x[:, SPS * symbol:SPS * (symbol + length)] *= 10.0 ** (-loss_db / 20.0)
+            clear[SPS * symbol:SPS * (symbol + length)] = False
+
     # noise and channelizer filter
     if cfg.snr_db is not None:
         es = payload_es(mod_of_sf(cfg, 0)) if len(set(cfg.mods)) == 1 else float(
@@ -256,12 +272,15 @@ def make_channel(cfg):
         n_out = int((n_samples - 2 * SPS * 16) * ratio)
         position = np.arange(n_out) / ratio + cfg.timing * SPS
         x = resample(x, position)
+        clear = resample_mask(clear, position)
 
-    return dict(samples=x, frame=frame, rng_fill=rng_fill, cfg=cfg)
+    return dict(samples=x, frame=frame, rng_fill=rng_fill, cfg=cfg, clear=clear)
 
 
-def quantize(x, rms=TARGET_RMS):
-    gain = rms / math.sqrt(np.mean(np.abs(x) ** 2))
+def quantize(x, rms=TARGET_RMS, level=None):
+    """Rounds and saturates x, with the gain set on the samples selected by level."""
+    power = np.abs(x) ** 2 if level is None else np.abs(x[:, level]) ** 2
+    gain = rms / math.sqrt(np.mean(power))
     y = x * gain
     re = np.clip(np.round(y.real), IN_MIN, IN_MAX).astype(np.int64)
     im = np.clip(np.round(y.imag), IN_MIN, IN_MAX).astype(np.int64)
@@ -290,7 +309,7 @@ def pack_words(re, im):
 def make_stimulus(cfg, p):
     """Channel, quantization, beats and valid pattern of one subcarrier."""
     chan = make_channel(cfg)
-    re, im, gain = quantize(chan["samples"], cfg.rms)
+    re, im, gain = quantize(chan["samples"], cfg.rms, chan["clear"])
     n_beats = re.shape[1] // (2 * p)
     n = n_beats * 2 * p
     words = pack_words(re[:, :n], im[:, :n])

@@ -90,6 +90,23 @@ def test_stimulus_format_and_levels(tmp_path):
     assert samples.real.min() >= -256 and samples.real.max() <= 255
 
 
+def test_fade_drops_the_signal_below_the_noise():
+    # 16QAM at 18 dB faded by 20 dB for 8192 symbols in the middle, +100 ppm
+    fade = (12000, 8192, 20.0)
+    cfg = osd_chan.ChanCfg(seed=14, mods=("16qam",), n_symbols=32768, snr_db=18.0,
+                           ppm=100.0, fades=(fade,))
+    stim = osd_chan.make_stimulus(cfg, 4)
+    power = np.mean(np.abs(stim["samples"]) ** 2, axis=0)
+    inside = power[2 * (fade[0] + 200):2 * (fade[0] + fade[1] - 200)]
+    outside = np.concatenate([power[:2 * (fade[0] - 200)], power[2 * (fade[0] + fade[1] + 200):]])
+    level_db = 10 * math.log10(np.mean(inside) / np.mean(outside))
+    # signal 20 dB down and the noise 18 dB down
+    expect_db = 10 * math.log10((10 ** -2.0 + 10 ** -1.8) / (1 + 10 ** -1.8))
+    print(f"level in the fade {level_db:.2f} dB, expected {expect_db:.2f} dB")
+    assert abs(level_db - expect_db) < 0.3
+    assert abs(math.sqrt(np.mean(outside)) - 90) < 3
+
+
 def test_valid_pattern_rate_and_gaps():
     rng = np.random.default_rng(5)
     valid = osd_chan.valid_pattern(128 * 200, rng)

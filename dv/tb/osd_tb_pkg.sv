@@ -2839,15 +2839,20 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sent_track: a case run in full, whole superframes only in TRACK
     // -------------------------------------------------------------------------
-    // With +acq_lone=<c> only context c is enabled.
+    // With +acq_lone=<c> only context c is enabled. +sent_matches=<n> sets
+    // the header count that every whole superframe needs, hdr_thresh when
+    // not given. A fade shorter than the loss-of-lock rules sends its
+    // superframes whole with header misses, so such a case gives 0.
     task test_sent_track();
       int       sfs = 4;
       int       lone = -1;
+      int       header_count = -1;
       bit [3:0] set = 4'hF;
       void'($value$plusargs("sfs=%d", sfs));
+      void'($value$plusargs("sent_matches=%d", header_count));
       if ($value$plusargs("acq_lone=%d", lone)) set = 4'(1 << lone);
       enable_all(set);
-      for (int c = 0; c < cfg.nsc; c++) if (set[c]) watch_sent(c);
+      for (int c = 0; c < cfg.nsc; c++) if (set[c]) watch_sent(c, header_count);
       wait_cycles(longint'(sfs) * sf_cycles());
       for (int c = 0; c < cfg.nsc; c++) begin
         if (!set[c]) continue;

@@ -535,6 +535,17 @@ CASES = {
         dict(seed=3811, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
              freq_hz=-70e6, ppm=-150.0, timing=0.4, start_symbol=3900),
     ]),
+    # subcarrier 0 faded by 20 dB, below the noise, for two superframes from
+    # symbol 7680 of superframe 7, which is shorter than the loss-of-lock
+    # rules. The fade ends 512 symbols before superframe 10 begins, so the
+    # first superframe judged after it holds most of the recovery.
+    "fade_16qam": dict(superframes=18, subcarriers=[
+        dict(seed=4101, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=120e6, rot_angle=0.7, timing=0.4, start_symbol=3500,
+             fades=((7 * SF + 7680 - 3500, 2 * SF, 20.0),)),
+        dict(seed=4102, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
+             freq_hz=-200e6, rot_angle=1.4, start_symbol=7300),
+    ]),
 }
 
 # The leaf of dgd_return after its outage, 100 ppm slow, with its own seed and
@@ -598,9 +609,10 @@ def make_stimulus(cfg, p, steps=()):
         return osd_chan.make_stimulus(cfg, p)
     chan = osd_chan.make_channel(dataclasses.replace(cfg, ppm=0.0, timing=0.0))
     x = chan["samples"]
-    chan["samples"] = osd_chan.resample(x, stepped_positions(x.shape[1], cfg.ppm, steps,
-                                                             cfg.timing))
-    re, im, gain = osd_chan.quantize(chan["samples"], cfg.rms)
+    position = stepped_positions(x.shape[1], cfg.ppm, steps, cfg.timing)
+    chan["samples"] = osd_chan.resample(x, position)
+    chan["clear"] = osd_chan.resample_mask(chan["clear"], position)
+    re, im, gain = osd_chan.quantize(chan["samples"], cfg.rms, chan["clear"])
     n_beats = re.shape[1] // (2 * p)
     n = n_beats * 2 * p
     words = osd_chan.pack_words(re[:, :n], im[:, :n])
@@ -633,6 +645,10 @@ def write_case(name, nsc, p, out, superframes=None):
         for key, value in vars(cfg).items():
             if key == "mods":
                 value = ",".join(value)
+            elif key == "fades":
+                if not value:
+                    continue
+                value = ";".join(f"{symbol}:{length}:{loss:g}" for symbol, length, loss in value)
             elif key == "jones" and value is not None:
                 value = ";".join(f"{complex(v):.6f}" for row in value for v in row)
             meta[key] = value

@@ -15,6 +15,14 @@ decided with a BER below 0.05 on each polarization and placed on the sent
 superframe after the previous one, so that a symbol slip of the timing
 fails the check. A zero LLR counts as half an error, as in llr_ber.py.
 
+A context whose case has a fade (meta key fades) must hold TRACK and
+frame lock through it. The records of transmitted superframes that the
+fade touches, and of the first one after it, whose header arrives while
+the lane is still recovering, may show header misses and slip
+corrections. The LLR superframes that the fade touches are not judged or
+counted, and every LLR superframe after the fade is held to the rules
+above.
+
 The status stream gives the TRACK entry only to within one superframe. The
 check fails when the entry lies wholly beyond --acq-target symbols and
 prints the interval otherwise. The acquisition target itself is checked by
@@ -80,20 +88,24 @@ def main(argv=None):
 
         # Status of every superframe after the one in which TRACK was entered,
         # which still holds the acquisition.
-        base = mine[first]
+        base = dict(mine[first])
+        faded = osd_dumps.faded_sfs(sc)
         for b in mine[first + 1:]:
             faults = []
+            recovering = faded and osd_dumps.record_sf(sc, args.p, b["cycle"]) in faded | {max(faded) + 1}
             if b["state"] != osd_dumps.TRACK:
                 faults.append(f"state {b['state']}")
             if not b["framed"]:
                 faults.append("not framed")
             if b["lol_count"] != base["lol_count"]:
                 faults.append(f"lol_count {b['lol_count']}")
-            if b["hdr_miss"]:
+            if b["hdr_miss"] and not recovering:
                 faults.append(f"header miss ({b['hdr_matches']} matches)")
             if b["cut"]:
                 faults.append("cut")
-            if b["slips"] or b["slip_count"] != base["slip_count"]:
+            if recovering:
+                base["slip_count"] = b["slip_count"]
+            elif b["slips"] or b["slip_count"] != base["slip_count"]:
                 faults.append(f"{b['slips']} pilot slips")
             if faults:
                 print(f"HOLD FAIL ctx {c}: superframe ending at cycle {b['cycle']}: "
@@ -102,6 +114,7 @@ def main(argv=None):
 
         # whole LLR superframes after TRACK, placed on consecutive sent superframes
         held = []
+        previous = None
         for values, mask, mod16, cycle, _ in llr_ber.superframes(head, llr, c, args.p):
             nb = 4 if mod16 else 2
             got = values[mask][:, :, :nb]
@@ -116,14 +129,20 @@ def main(argv=None):
             print(f"HOLD ctx {c}: superframe at cycle {cycle} is sent superframe "
                   f"{best[1] if best else None}, BER {ber:.3e} on the worse polarization, "
                   f"SNR {record['snr'] / 256:.2f} dB")
-            if ber > SF_BER_LIMIT:
+            timed = osd_dumps.record_sf(sc, args.p, record["cycle"]) if faded else None
+            if faded and timed in faded:
+                print(f"HOLD ctx {c}: sent superframe {timed} lies in a fade, not judged")
+                previous = timed
+            elif ber > SF_BER_LIMIT:
                 print(f"HOLD FAIL ctx {c}: BER {ber:.3e} above {SF_BER_LIMIT}")
                 failed = True
-            elif held and best[1] != held[-1][0] + 1:
-                print(f"HOLD FAIL ctx {c}: sent superframe {best[1]} follows {held[-1][0]}")
+                previous = best[1] if best else previous
+            elif previous is not None and best[1] != previous + 1:
+                print(f"HOLD FAIL ctx {c}: sent superframe {best[1]} follows {previous}")
                 failed = True
             else:
                 held.append((best[1], record["snr"] / 256))
+                previous = best[1]
         snr = [s for _, s in held]
         print(f"HOLD ctx {c}: {len(held)} superframes held, {args.min_held} needed, "
               f"SNR mean {np.mean(snr) if snr else float('nan'):.2f} dB, "

@@ -137,6 +137,25 @@ def sf_end_cycles(sc, p):
     return ends
 
 
+def faded_sfs(sc):
+    """Transmitted superframes that a fade of the case touches (meta key fades)."""
+    touched = set()
+    words = sc["meta"].get("fades", "")
+    for word in words.split(";") if words else []:
+        try:
+            symbol, length, _ = (float(v) for v in word.split(":"))
+        except ValueError as exc:
+            raise DumpError(f"fades {words!r} is not SYMBOL:SYMBOLS:DB[;...]") from exc
+        span = sc["frame"]["sf"][int(symbol):int(symbol + length)]
+        touched.update(int(sf) for sf in np.unique(span))
+    return touched
+
+
+def record_sf(sc, p, cycle):
+    """Transmitted superframe of the status record of a cycle, by its timing."""
+    return match_sf(cycle, sf_end_cycles(sc, p), status_latency(p), SF // p // 4)
+
+
 def status_latency(p):
     """Input beat to status beat: osd_tr, osd_mimo, osd_cpr with its lookahead
     beats, osd_demap and the status cycle."""

@@ -16,6 +16,11 @@ polarization. A zero LLR counts as half an error, as in llr_ber.py. A wrong
 frame position, quadrant or polarization gives a BER of 0.25 or more on the
 polarization concerned. Every context with a status record must send at
 least --min-sfs whole superframes.
+
+A superframe whose status record falls, by its timing, on a transmitted
+superframe that a fade of the case touches must still be sent in TRACK,
+but its BER is printed and not judged. Every superframe after the fade is
+judged.
 """
 
 import bisect
@@ -48,6 +53,7 @@ def main(argv=None):
             print(f"SENT ctx {c}: no status record, context not enabled")
             continue
         sent = llr_ber.superframes(head, llr, c, args.p)
+        faded = osd_dumps.faded_sfs(sc)
         good = 0
         for values, mask, mod16, sof_cycle, last_cycle in sent:
             at = bisect.bisect_left(cycles, last_cycle + 1)
@@ -62,6 +68,9 @@ def main(argv=None):
             print(f"SENT ctx {c}: superframe from cycle {sof_cycle} to {last_cycle}, state {state}, "
                   f"{matches} header matches, SNR {snr}, sent superframe "
                   f"{best[1] if best else None}, BER X {ber[0]:.3e} Y {ber[1]:.3e}")
+            in_fade = faded and osd_dumps.record_sf(sc, args.p, last_cycle + 1) in faded
+            if in_fade:
+                print(f"SENT ctx {c}: superframe ending at {last_cycle} lies in a fade, BER not judged")
             ok = True
             if record is None:
                 print(f"SENT FAIL ctx {c}: no status record one cycle after TLAST {last_cycle}")
@@ -71,15 +80,16 @@ def main(argv=None):
                       f"{state}")
                 ok = False
             for pol, value in zip("XY", ber):
-                if value > SF_BER_LIMIT:
+                if value > SF_BER_LIMIT and not in_fade:
                     print(f"SENT FAIL ctx {c}: BER {value:.3e} of {pol} above {SF_BER_LIMIT}")
                     ok = False
-            good += ok
+            good += ok and not in_fade
             failed |= not ok
         if len(sent) < args.min_sfs:
             print(f"SENT FAIL ctx {c}: {len(sent)} whole superframes sent, {args.min_sfs} needed")
             failed = True
-        print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data")
+        print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data"
+              f"{f', faded superframes {sorted(faded)}' if faded else ''}")
     print("SENT FAILED" if failed else "SENT PASSED")
     return 1 if failed else 0
 

@@ -499,9 +499,9 @@ void Cpr::track(Beat& b) {
           gim += eim * x.re - ere * x.im;
         }
         int64_t(&j)[2][2][2] = jacc_[d + 1];
-        j[p][q][0] = sat(j[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 24);
+        j[p][q][0] = sat(j[p][q][0] + asr(gre, static_cast<int>(cfg_.trk_step)), 19);
         // the centre diagonal stays real
-        if (p != q || d != 0) j[p][q][1] = sat(j[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 24);
+        if (p != q || d != 0) j[p][q][1] = sat(j[p][q][1] + asr(gim, static_cast<int>(cfg_.trk_step)), 19);
       }
 }
 
