@@ -17,6 +17,11 @@ frame position, quadrant or polarization gives a BER of 0.25 or more on the
 polarization concerned. Every context with a status record must send at
 least --min-sfs whole superframes.
 
+A superframe whose status record falls, by its timing, on a transmitted
+superframe that a fade of the case touches must still be sent in TRACK,
+but its BER is printed and not judged. Every superframe after the fade is
+judged.
+
 --known ber:C[,C] excuses a BER above the limit on the subcarriers named,
 which then exit with 3 instead of 1. Every other figure still fails them.
 """
@@ -53,6 +58,7 @@ def main(argv=None):
             print(f"SENT ctx {c}: no status record, context not enabled")
             continue
         sent = llr_ber.superframes(head, llr, c, args.p)
+        faded = osd_dumps.faded_sfs(sc)
         good = 0
         worst = 0.0
         for values, mask, mod16, sof_cycle, last_cycle in sent:
@@ -68,6 +74,9 @@ def main(argv=None):
             print(f"SENT ctx {c}: superframe from cycle {sof_cycle} to {last_cycle}, state {state}, "
                   f"{matches} header matches, SNR {snr}, sent superframe "
                   f"{best[1] if best else None}, BER X {ber[0]:.3e} Y {ber[1]:.3e}")
+            in_fade = faded and osd_dumps.record_sf(sc, args.p, last_cycle + 1) in faded
+            if in_fade:
+                print(f"SENT ctx {c}: superframe ending at {last_cycle} lies in a fade, BER not judged")
             ok = True
             if record is None:
                 print(f"SENT FAIL ctx {c}: no status record one cycle after TLAST {last_cycle}")
@@ -78,20 +87,22 @@ def main(argv=None):
                 ok = False
             wrong = False
             for pol, value in zip("XY", ber):
-                if value > SF_BER_LIMIT:
+                if value > SF_BER_LIMIT and not in_fade:
                     wrong = True
                     if c not in known.contexts:
                         print(f"SENT FAIL ctx {c}: BER {value:.3e} of {pol} above {SF_BER_LIMIT}")
                         ok = False
-            worst = max(worst, *ber)
-            good += ok and not wrong
+            if not in_fade:
+                worst = max(worst, *ber)
+            good += ok and not wrong and not in_fade
             failed |= not ok
         if len(sent) < args.min_sfs:
             print(f"SENT FAIL ctx {c}: {len(sent)} whole superframes sent, {args.min_sfs} needed")
             failed = True
         failed |= known.fails(c, worst > SF_BER_LIMIT,
                               f"worst BER {worst:.3e} of a polarization, limit {SF_BER_LIMIT}")
-        print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data")
+        print(f"SENT ctx {c}: {len(sent)} whole superframes, {good} in TRACK with true data"
+              f"{f', faded superframes {sorted(faded)}' if faded else ''}")
     return known.verdict(failed)
 
 
