@@ -31,12 +31,11 @@ entry is resolved, so a gap in the numbering is a resolved entry.
    * - 2
      - The fixed-point penalty misses 0.3 dB on
        ``fxp_rot50k_after_16qam_full`` (default build, 16QAM, a DGD of T/2
-       and 50 krad/s after it, rotator off). Subcarrier 0 of the RTL fails
-       its first attempts and reaches TRACK only in superframe 12, where
-       the floating-point receiver tracks from superframe 6, subcarrier 1 is
-       4.00 dB below the model (mean, 4.40 dB worst) and subcarrier 3 1.15
-       dB (mean, 2.10 dB worst), the figures its known marks excuse, while
-       both receivers lose about 4 dB to the rotation (entry 7).
+       and 50 krad/s after it, rotator off). Subcarriers 0, 1 and 3 of the
+       RTL are 0.97, 3.15 and 0.95 dB below the model (mean, 1.96, 3.46 and
+       1.44 dB worst), the figures its known marks excuse, while both
+       receivers lose about 4 dB to the rotation (entry 7). Subcarrier 0
+       tracks from superframe 5 and the model from superframe 6.
        Subcarrier 2 meets it. Under the register reset of P = 2 and 4 the
        same case missed by 0.49 and 0.59 dB on subcarriers 0 and 1, with
        every subcarrier in TRACK. It also misses on
@@ -48,9 +47,9 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        unfollowed rotation dominate the output SNR, and the superframes
        compared depend on where each acquisition attempt ends. The larger
        CMA steps and the shorter settle count of the register reset of
-       P = 8 (entry 50) leave subcarrier 0 without a lock on this case:
-       CMA settles early, SYNC finds no header and the attempt fails twice.
-       A second attempt changed one value of that reset at a time on the
+       P = 8 (entry 50) left subcarrier 0 without a lock on this case until
+       the tracker's centre gain was adapted against the reference. A
+       second attempt changed one value of that reset at a time on the
        chained model. A 16QAM CMA step of 2^-5 locks subcarrier 0 but
        raises the lone misses of ``make study-acq`` from 9 to 25 of 672,
        DD counts of 200 and 300 lock it but take ``ber_16qam_full`` past
@@ -59,10 +58,13 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        of this channel the chained model locks every subcarrier.
    * - 3
      - 16QAM BER at 1e-2 meets 0.5 dB of theory with little margin on the
-       default build: ``ber_16qam_full`` is at 0.46, 0.50, 0.43 and 0.47
-       dB and ``ber_16qam_b_full`` at 0.50, 0.45, 0.43 and 0.48 dB (0.499
-       and 0.496 dB before rounding). On the reduced build ``ber_16qam``,
-       ``ber_16qam_r1`` and ``ber_16qam_b`` meet it (``make test-top``).
+       default build: ``ber_16qam_full`` is at 0.46 dB on every subcarrier
+       and ``ber_16qam_b_full`` at 0.46, 0.38, 0.39 and 0.42 dB. On the
+       reduced build ``ber_16qam`` (0.36, 0.33 dB) and ``ber_16qam_r1``
+       (0.37, 0.46 dB) meet it, and ``ber_16qam_b`` misses it on
+       subcarrier 0 at 0.53 dB (entry 63, ``make test-top``). Slip bursts
+       above 8 symbols remain on ``ber_16qam_b_full`` subcarriers 2 and 3
+       (9 and 12 symbols), the figures its known marks excuse.
      - Slips corrected by the counted rule are not repaired (entry 39),
        and the RTL slips more often than the floating-point receiver
        (entry 40).

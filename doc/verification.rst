@@ -711,7 +711,6 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
        ``failures`` from 0 to 1 and 1 to 2, ``lol_count`` 0
      - 15 s
 
-<<<<<<< HEAD
 The held data of 16QAM at 14 dB and a roll-off of 0.29 (``make test-acq``,
 default build, one context alone) is listed below. Each test sends four
 whole superframes in TRACK, five for subcarrier 3, and its status records
@@ -746,7 +745,7 @@ enable line. The BER is that of the worse polarization.
      - 0.014, 0.013, 0.013, 0.012, 0.011
      - 128 in each
      - pass
-=======
+
 The fade test is listed below with its outcome. With the tracker
 accumulators saturating at 24 bits instead of 19, the same case gives a
 BER of 0.065 (X) and 0.067 (Y) in superframe 10 and an SNR of 8.72 dB in
@@ -764,10 +763,10 @@ its record, so the test fails.
      - pass, TRACK held with no loss of lock, records of superframes 8 and
        9 at 4.15 and 3.41 dB with 67 and 26 header matches, superframe 10
        at a BER of 0.026 (X) and 0.028 (Y) with 91 header matches and
-       13.56 dB, then 17.2 to 17.4 dB. Subcarrier 1's streams are
-       bit-identical to a run without the fade
+       13.56 dB, then 17.2 to 17.4 dB. Subcarrier 1's streams were
+       bit-identical to a separate run without the fade, which the test
+       does not repeat
      - 21 s
->>>>>>> h-wind
 
 8 Coverage
 ==========

@@ -2849,32 +2849,24 @@ package osd_tb_pkg;
     // -------------------------------------------------------------------------
     // sent_track: a case run in full, whole superframes only in TRACK
     // -------------------------------------------------------------------------
-<<<<<<< HEAD
     // With +acq_lone=<c> only context c is enabled. With +enable_line=<n>
     // its first enable write has its setup phase with stimulus line n
     // (from 0), as the chained model's C@n places it, because some faults
     // of a lone context appear only at a given enable time.
+    // +sent_matches=<n> sets the header count that every whole superframe
+    // needs, hdr_thresh when not given. A fade shorter than the loss-of-lock
+    // rules sends its superframes whole with header misses, so such a case
+    // gives 0.
     task test_sent_track();
       int       sfs = 4;
       int       lone = -1;
       int       line = -1;
+      int       header_count = -1;
       string    known_header = "";
       bit [3:0] set = 4'hF;
       void'($value$plusargs("sfs=%d", sfs));
       void'($value$plusargs("known_header=%s", known_header));
-=======
-    // With +acq_lone=<c> only context c is enabled. +sent_matches=<n> sets
-    // the header count that every whole superframe needs, hdr_thresh when
-    // not given. A fade shorter than the loss-of-lock rules sends its
-    // superframes whole with header misses, so such a case gives 0.
-    task test_sent_track();
-      int       sfs = 4;
-      int       lone = -1;
-      int       header_count = -1;
-      bit [3:0] set = 4'hF;
-      void'($value$plusargs("sfs=%d", sfs));
       void'($value$plusargs("sent_matches=%d", header_count));
->>>>>>> h-wind
       if ($value$plusargs("acq_lone=%d", lone)) set = 4'(1 << lone);
       for (int c = 0; c < cfg.nsc; c++) sb.sent_short_known[c] = listed(known_header, c);
       if ($value$plusargs("enable_line=%d", line)) begin

@@ -541,7 +541,6 @@ CASES = {
         dict(seed=3811, mods=("qpsk",), snr_db=19.0, linewidth_hz=200e3,
              freq_hz=-70e6, ppm=-150.0, timing=0.4, start_symbol=3900),
     ]),
-<<<<<<< HEAD
     # 16QAM at 14 dB, roll-off 0.29, zero linewidth and a fixed real rotation,
     # where the chained model leaves one polarization of subcarriers 0 to 2
     # about 30 % wrong in TRACK and tracks subcarrier 3
@@ -558,7 +557,7 @@ CASES = {
         dict(seed=402046136, mods=("16qam",), snr_db=14.0, rolloff=0.29,
              freq_hz=-30363902.491391778, jones=real_rotation(0.17350059602312556),
              timing=0.6497696544369098, start_symbol=7777),
-=======
+    ]),
     # subcarrier 0 faded by 20 dB, below the noise, for two superframes from
     # symbol 7680 of superframe 7, which is shorter than the loss-of-lock
     # rules. The fade ends 512 symbols before superframe 10 begins, so the
@@ -569,7 +568,6 @@ CASES = {
              fades=((7 * SF + 7680 - 3500, 2 * SF, 20.0),)),
         dict(seed=4102, mods=("16qam",), snr_db=18.0, linewidth_hz=200e3,
              freq_hz=-200e6, rot_angle=1.4, start_symbol=7300),
->>>>>>> h-wind
     ]),
 }
 
