@@ -978,3 +978,96 @@ and reviewed for the acquisition time (row 81), but it was not taken.
        subcarrier 0 to 0.81, 0.43 and 0.33 dB mean, against 0.15, 0.11 and
        0.10 dB without it, so it was not taken. Known issue 50.
      - ``make study-acq``, the three penalty cases of ``make test-top``
+
+10 Review of the tracker centre gain
+====================================
+
+A probe at the ports found the fault of row 82 in the landed design, and the
+chained model showed it too, so its cause lay in the specification. The
+engine and the hand-over to RDE and DD were studied first (rows 85 and 86),
+and no change there removed the fault. The mend was made in ``osd_cpr`` and
+reviewed from the unit documents and the RTL change by a reviewer who had
+no part in it. The reviewer worked QPSK rows, the change from CMA to SYNC,
+the engine's DD gain beside the tracker gain, reset and ``cma_entry``, a
+row of noise alone, the loop gain and its stability bound at P of 2, 4 and
+8, and 50 krad/s, and found no fault in them. Rows 83, 84, 87 and 88 are
+the reviewer's findings.
+
+.. list-table:: Findings of the tracker centre gain review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 82
+     - 16QAM at 14 dB, a roll-off of 0.29, zero linewidth and a fixed real
+       rotation, one context of the default build alone: in 3 to 5 of 96
+       channels the context enters TRACK and holds it with one
+       polarization 25 to 34 % wrong. That engine output sits at a gain of
+       about 0.8, the phase search with its fixed levels wanders on it,
+       and the engine's DD update from those decisions keeps the row weak.
+       The tracker's centre gain, adapted against the input, settled at
+       the least-squares gain and followed the decisions down.
+     - serious
+     - The real part of the centre diagonal is adapted against the
+       engine reference, so it settles at an unbiased gain and rises when
+       the decisions are poor (``osd_cpr`` unit document, sections 4.3 and
+       4.5). The floating-point receiver follows the same rule.
+     - ``rolloff_16qam_c0`` to ``c3`` (``make test-acq``),
+       ``unit-osd_cpr``, ``model_cpr``
+   * - 83
+     - A row whose input goes dark for two superframes, shorter than the
+       loss-of-lock rules, wound its accumulator far past the range of the
+       applied tap, and with the reference as operand the windup started
+       sooner and ran about nine times faster. After the return the row
+       stayed at the wrong scale (output gain above 1.3 for 331 beats in a
+       tracker-alone study).
+     - moderate
+     - The accumulators saturate at the 19-bit range of the applied taps
+       (``osd_cpr`` unit document, section 4.3).
+     - ``fade_track``, which fails with 24-bit accumulators
+   * - 84
+     - One channel of 96 at 14.4 dB still enters TRACK with one
+       polarization at a BER of 0.13 in its first superframe, recovering
+       over four superframes.
+     - major
+     - None in this revision. The row is weakened in the engine before
+       SYNC. Known issue 59.
+     - chained-model study outside the make targets
+   * - 85
+     - A 16QAM context in CMA takes 16 same-signed updates from the QPSK
+       header in one slot, so its row gain dips by 10 to 30 % once per
+       superframe and can be carried into SYNC by an apply-frequency.
+     - moderate
+     - None. The engine cannot tell the header before frame lock. Known
+       issue 60.
+     - chained-model probe
+   * - 86
+     - The first window of a new NCO epoch can mix samples of the old and
+       the new frequency word against taps already rotated for the new
+       word.
+     - minor
+     - None. No effect was measured. Known issue 61.
+     - chained-model probe
+   * - 87
+     - The BER of the RTL with the new centre gain was not measured when
+       the change was made, and ``ber_16qam_b`` subcarrier 0 then missed
+       the target at 0.53 dB with one unrepaired slip.
+     - moderate
+     - None beyond the measurement. Over 64 realizations on the chained
+       model the new gain lowers the mean and the worst penalty. Known
+       issues 3 and 63.
+     - ``make test-top`` (BER cases)
+   * - 88
+     - Stale text: the loop gain formula of the tracker named only the
+       input symbol, the demapper document gave the output gain of the
+       least-squares tracker, and the 16-symbol reference-beat case of the
+       unit testbench had been replaced rather than kept.
+     - minor
+     - The documents give the new gain, and the unit testbench keeps the
+       16-symbol case, whose missing repair it reports as known (known
+       issue 47), beside the 24-symbol case.
+     - ``unit-osd_cpr``

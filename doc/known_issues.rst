@@ -405,33 +405,39 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        slip in three beats told the two timings apart, but is not in the
        suite.
    * - 50
-     - The chained model misses the lone target in 8 of 672 acquisitions
+     - The chained model misses the lone target in 7 of 672 acquisitions
        and the four-at-once target in 4 of 672 on the acquisition cases of
        the default build, every subcarrier alone and all four at once at
        eight enable times (``make study-acq``). Alone, QPSK at 14 dB and a
        DGD of 0.31 or 0.40 T (``acq_four_qpsk_dgd`` subcarriers 1 and 2,
        three seeds) takes 33,808 to 36,608 symbols, QPSK at T/2
-       (``dgd_half_psp22`` subcarrier 0) 37,552, 16QAM through the singular
-       Jones matrix (``acq_singular`` subcarrier 2) 35,368, and 16QAM at
-       T/2 (``dgd_half_psp45`` subcarrier 3) 85,048 after a failed attempt.
-       At once, 16QAM through the singular matrix takes 67,080 and 75,144
+       (``dgd_half_psp22`` subcarrier 0) 37,552 and 16QAM through the
+       singular Jones matrix (``acq_singular`` subcarrier 2) 35,368. At
+       once, 16QAM through the singular matrix takes 67,080 and 75,144
        symbols and once does not reach TRACK within ten superframes, and
-       16QAM at T/2 takes 69,952. The median is 20,208 symbols alone and
-       34,080 at once.
+       16QAM at T/2 (``dgd_half_psp45`` subcarrier 3) takes 69,952. The
+       median is 20,208 symbols alone and 34,080 at once. 16QAM at 18.6 dB
+       through the Jones matrix ((1, j), (j, 1))/sqrt 2 at +120 MHz,
+       200 kHz and a leaf clock of +66.3 ppm, run alone at eight enable
+       times on four channel realizations with the same study script,
+       missed the lone target in 3 of 32 runs (34,040 to 35,016 symbols).
      - All but one of these restarted CMA on the other parity,
-       orthogonalized the taps, shifted a row or failed an attempt, the
-       other left the saddle of the singular matrix late. Three of the
-       lone misses found the headers one symbol apart and waited a
-       superframe or more for a find with the rows aligned. Locking the
-       frame at the find that names the shift removed those three on the
-       chained model (5 of 672 alone, median 18,560), but it entered TRACK
-       a superframe before the floating-point receiver and raised the
-       fixed-point penalty of ``fxp_rot50k_after_dgd``,
-       ``fxp_rot50k_after_dgd_rot`` and ``fxp_rot50k_before_dgd_rot`` to
-       0.81, 0.43 and 0.33 dB on subcarrier 0, so it was not taken. The
-       others leave CMA late (FOE at 22,000 to 26,000 symbols alone). The
-       register reset of P = 8 was the design change of the previous
-       revision.
+       orthogonalized the taps, shifted a row or failed an attempt, and
+       the singular-matrix runs leave CMA late (FOE at 21,700 to 26,000
+       symbols alone). Three of the lone misses found the headers one
+       symbol apart and waited a superframe or more for a find with the
+       rows aligned. Two design attempts at the target were made and not
+       taken. Locking the frame at the find that names the shift removed
+       those three on the chained model (5 of 672 alone, median 18,560),
+       but it entered TRACK a superframe before the floating-point
+       receiver and raised the fixed-point penalty of
+       ``fxp_rot50k_after_dgd``, ``fxp_rot50k_after_dgd_rot`` and
+       ``fxp_rot50k_before_dgd_rot`` to 0.81, 0.43 and 0.33 dB on
+       subcarrier 0. A CMA settle threshold of 0x3A00 cut the misses but
+       took ``ber_16qam_b`` to 0.51 dB and ``fxp_full_mix_b`` to 0.83 dB.
+       The tracker's centre gain against the reference (``osd_cpr`` unit
+       document, section 4.5) removed one lone miss (``dgd_half_psp45``
+       subcarrier 3, 85,048 symbols before).
    * - 52
      - The false frequency lock from unwrapper ties (a 16QAM channel at
        21.2 dB with rotation after a DGD of 0.33 T, input rotator on) is
@@ -505,34 +511,60 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        header miss or low SNR, but its slip and header counts are not those
        of one superframe. Found while the end rule of the frame-lock preset
        was mended, not changed.
-   * - 58
-     - 16QAM at 14 dB with a roll-off of 0.29, zero linewidth and a fixed
-       real polarization rotation, one context alone on the default build,
-       keeps one polarization wrong in every whole superframe that it sends
-       in TRACK (``rolloff_16qam_c0`` to ``c2``, ``make test-acq``). The
-       BER of that polarization is 0.24 to 0.30 (X, subcarrier 0), 0.29 to
-       0.31 (Y, subcarrier 1) and 0.28 to 0.34 (Y, subcarrier 2), against
-       0.012 to 0.019 on the other, and 1 to 3 of the 4 superframes of each
-       test carry 64 to 94 header matches against the threshold of 96. These
-       BER and header figures are what the known marks excuse. The status
-       SNR stays at 12.1 to 12.5 dB, above the reset ``snr_thresh`` of
-       10 dB, so the context keeps its lock. Subcarrier 3, a channel of the
-       same kind, is tracked with a BER of 0.011 to 0.014
-       (``rolloff_16qam_c3``).
-     - A decision-directed state of one polarization. On the chained model
-       the engine output of that polarization settles at a gain of about
-       0.8 and a lower SNR, the per-polarization phase search of
-       ``osd_cpr`` wanders on the shrunken constellation, and the DD
-       references taken from its decisions keep the main tap of that row
-       low. The state starts from a drop of the main tap in the last CMA
-       slots before SYNC, which RDE and DD do not recover. Whether it forms
-       depends on the channel realization, the enable line and the reset
-       length, which is why each test fixes its enable line and seed: on
-       96 random channels of this kind 3 showed it at one enable time,
-       and moving the enable by one line removes it or brings it to
-       another channel. No register value removes it. The floating-point
-       receiver, run alone on the three channels at 64 enable times each,
-       never keeps such a state: on the channel of subcarrier 1 two enable
-       times leave Y at a BER of 0.052 and 0.070 in the first superframe in
-       TRACK, which falls to 0.016 by the fourth, and every other superframe
-       is at 0.019 or below.
+   * - 59
+     - One channel of 96 of 16QAM at 14.4 dB (roll-off 0.29, zero
+       linewidth, a fixed real rotation, one context alone on the default
+       build) enters TRACK with one polarization at a decision SNR of
+       11.3 dB and sends its first four whole superframes with that
+       polarization at a BER of 0.13, 0.10, 0.07 and 0.04 before it
+       recovers. At 14.0 dB none of 192 channels fails (chained model,
+       eight superframes per run).
+     - The row is weakened in the engine before SYNC (entry 60), and the
+       centre gain of the tracker then lets the engine restore it only at
+       the pace of its own updates. A blind phase search shared by the
+       two polarizations halved the BER of the first superframe on the
+       chained model but was not taken, because it changes the estimator.
+       Measured with a study script outside the make targets, not a test.
+   * - 60
+     - In CMA and FOE a 16QAM context's row gain dips by 10 to 30 % once
+       per superframe. The 64 header symbols are QPSK on the 16QAM corners
+       (18 D^2) against the 16QAM CMA radius of 13.2 D^2, so the eight
+       header beats give 16 updates of one sign in one slot, all formed
+       before the first lands. When the apply-frequency follows within a
+       few slots, the dip is carried into SYNC, where RDE restores it only
+       slowly. Each of the three channels of ``rolloff_16qam_c0`` to ``c2``
+       handed over in this way.
+     - The engine cannot tell the header from the payload before frame
+       lock. Restoring the row gain at SYNC on the chained model did not
+       by itself cure those channels. Found by a probe of the chained
+       model, not changed.
+   * - 61
+     - The first engine window of a new NCO epoch can hold up to
+       NTAPS - 1 samples of the previous beat, which may have been
+       derotated with the old frequency word, while the master taps are
+       already rotated for the new word. One such window is used once per
+       apply-frequency (65 of 96 channels in a chained-model study).
+     - No effect on the RDE error statistics was measured. Skipping the
+       first window of each epoch would cost 16 bits and one bit per
+       buffer entry. Found by a probe, not changed.
+   * - 62
+     - On the floating-point receiver ``dgd_half_psp22`` subcarrier 0
+       reaches TRACK after 33,656 symbols, against the lone target of
+       32,768 (``dv/model/test_osd_dgd_matrix.py``, run with pytest, not a
+       make target). The other 11 cases of the DGD matrix meet it.
+     - The same with either centre gain of the tracker. The case restarts
+       CMA on the other parity and shifts a row (entry 50).
+   * - 63
+     - ``ber_16qam_b`` misses the BER target on subcarrier 0 at 0.53 dB,
+       with a burst of 104 wrong symbols on X ending at superframe 6, and
+       ``ber_16qam_b_full`` shows a burst of 9 symbols on subcarrier 2
+       against the limit of 8 (``make test-top``). Both met their limits
+       with the centre gain against the input.
+     - One unrepaired cycle slip, corrected by the counted rule after the
+       pilots (entry 39). Over 32 reduced-build and 32 default-build
+       realizations of the BER cases on the chained model, every context
+       enabled at stimulus line 40, the centre gain against the reference
+       lowers the mean penalty from 0.40 to 0.36 dB and the largest from
+       0.57 to 0.46 dB on the reduced build, and on the default build
+       brings the penalties above 0.5 dB from 9 to 4 and the largest from
+       9.48 dB (a polarization held wrong) to 0.66 dB.

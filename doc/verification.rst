@@ -198,7 +198,8 @@ below.
        of 0.29 and a fixed real rotation, enabled at a given stimulus line;
        at least four whole superframes in TRACK, each with its header count
        and a BER below 0.05 on each polarization (``sent_check.py``).
-       Subcarriers 0 to 2 miss the BER and header figures (known issue 58)
+       With the former centre gain of the tracker, subcarriers 0 to 2 held
+       one polarization wrong
    * - ``acq_dgd_return_c0`` to ``c3``
      - a lone tracking context of the default build on noise beats for four
        superframes, in TRACK again within 32,768 symbols of its return with
@@ -712,37 +713,38 @@ on the stream dumps, except in ``wd_lower`` and ``sync_flush_repeat``.
      - 15 s
 
 The held data of 16QAM at 14 dB and a roll-off of 0.29 (``make test-acq``,
-default build, one context alone) is listed below. Each test sends four
-whole superframes in TRACK, five for subcarrier 3, and its status records
-equal those of the chained model run alone with the same reset length and
-enable line. The BER is that of the worse polarization.
+default build, one context alone) is listed below. Each test fixes its
+enable line and seed, the conditions under which the tracker's former
+centre gain held one polarization of subcarriers 0 to 2 at a BER of 0.24
+to 0.34 in every superframe. Each sends four whole superframes in TRACK,
+five for subcarrier 3. The BER is that of the worse polarization.
 
 .. list-table:: Held data at a roll-off of 0.29
    :header-rows: 1
 
    * - Test
-     - TRACK (cycle)
+     - First superframe sent (cycle)
      - BER per superframe
      - Header matches
      - Outcome
    * - ``rolloff_16qam_c0``
-     - 3,257
-     - X 0.295, 0.259, 0.240, 0.254
-     - 121, 90, 114, 81
-     - known (issue 58)
+     - 3,968
+     - 0.016, 0.017, 0.014, 0.014
+     - 128 in each
+     - pass
    * - ``rolloff_16qam_c1``
-     - 2,619
-     - Y 0.305, 0.294, 0.292, 0.288
-     - 117, 94, 121, 112
-     - known (issue 58)
+     - 3,440
+     - 0.032, 0.019, 0.015, 0.015
+     - 128 in each
+     - pass
    * - ``rolloff_16qam_c2``
-     - 3,008
-     - Y 0.336, 0.300, 0.326, 0.280
-     - 81, 114, 92, 64
-     - known (issue 58)
+     - 3,610
+     - 0.020, 0.016, 0.013, 0.013
+     - 128 in each
+     - pass
    * - ``rolloff_16qam_c3``
-     - 2,071
-     - 0.014, 0.013, 0.013, 0.012, 0.011
+     - 2,215
+     - 0.013, 0.013, 0.013, 0.019, 0.011
      - 128 in each
      - pass
 
