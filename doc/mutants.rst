@@ -222,9 +222,9 @@ revision ``make mutants`` killed 27 rows, M32 and M33 among them, and
 The three-product derotator of ``osd_tr`` rewrote the line of row M05, and
 the slip repair of ``osd_cpr`` removed the line of row M08, so both rows
 left the table, and draws for ``osd_tr`` and ``osd_cpr`` appended rows M34
-and M35. Rows M03, M04, M12 to M17, M20 and M29 to M33 name their lines
-again where the derotator, the status record, the window RAM, the row shift
-and the rotator register moved them. In this revision's ``make mutants``
+and M35. Rows M03, M04, M07, M12 to M17, M20, M29 to M33 and M35 name
+their lines again where the derotator, the status record, the window RAM,
+the row shift, the rotator register and the tracker saturation moved them. In this revision's ``make mutants``
 every row but M35 was killed or recorded as a proof not run. Row M35 drops
 the reset of the tracker step of ``osd_cpr``, whose reset value is never
 read because the first beat after reset always loads it, and it is waived
