@@ -91,7 +91,7 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        ``fxp_dgd_half_parity_128`` it does not fire in the RTL, where both
        rows still hold 0.93 (settle count 800) and 0.99 (128) of their
        energy on the centre tap at the check. The first meets the penalty,
-       and the second misses on subcarrier 0 by 0.39 dB mean and 0.49 dB
+       and the second misses on subcarrier 0 by 0.39 dB mean and 0.50 dB
        worst (``make test-top``). On the floating-point receiver at its
        earlier steps, a lone QPSK subcarrier at 14 dB and 45 degrees
        reached TRACK after 35,328 symbols with the restart against 27,336
