@@ -140,8 +140,9 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        the spread flag, the register synchronizer, the receiver-rule mends
        (the NCO epoch of the header search, the search hold, the tie count
        of the frequency detector), the window rule of ``osd_upd``, the count
-       start of ``osd_demap`` and the timing-integrator restart of
-       ``osd_tr`` are not synthesized at the default size. The rotator update carries adder chains of 28
+       start of ``osd_demap``, the timing-integrator restart of ``osd_tr``
+       and the tracker's centre gain and accumulator saturation of
+       ``osd_cpr`` are not synthesized at the default size. The rotator update carries adder chains of 28
        and 30 bits in one stage. On the earlier tree no unit had a failing
        register-to-register path at 2,500 ps (``osd_upd`` tightest at
        +88.1 ps), and at the top every path met with +333.3 ps except
