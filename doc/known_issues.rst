@@ -210,14 +210,13 @@ entry is resolved, so a gap in the numbering is a resolved entry.
        state the polarity. The models of ``dv/macro`` follow that reading
        and are checked through the wrapper by ``unit-osd_ram_1r1w``.
    * - 29
-     - CI took 24 min 35 s on eight cores in this revision's run on a
+     - CI took 21 min 28 s on eight cores in this revision's run on a
        fresh clone with an empty home folder (cold compiler cache), with
-       118 minutes of CPU time, while another CI run pinned to two of the
-       cores ran beside it. With the present order, the tree before this
-       revision's RTL mends and new tests took 61 min 57 s on two cores
-       (``taskset -c 0,1``, 121 minutes of CPU time, other jobs on the
-       other cores), against 1 h 14 min 48 s in the former order. The
-       two-core time of this revision itself was not measured.
+       125 minutes of CPU time, while another CI run pinned to two of the
+       cores ran beside it. That two-core run (``taskset -c 0,1``) took
+       1 h 14 min 42 s with 139 min of CPU time, against the aim of half an
+       hour, and for its first 21 minutes the eight-core run also used its
+       two cores.
      - Compilation is most of the time. The top-level runs now start
        first and the other checks run beside them at low priority, which
        took the eight-core time from 29 to under 25 minutes with three
