@@ -30,11 +30,6 @@ SINGULAR_JONES = ((1 / math.sqrt(2), 1j / math.sqrt(2)),
                   (1j / math.sqrt(2), 1 / math.sqrt(2)))
 
 
-def real_rotation(angle):
-    """Fixed Jones matrix of a real rotation, X to cos X + sin Y."""
-    return ((np.cos(angle), -np.sin(angle)), (np.sin(angle), np.cos(angle)))
-
-
 # ------------------------------------------------------------------------------
 # Carrier paths
 # ------------------------------------------------------------------------------
@@ -546,16 +541,16 @@ CASES = {
     # about 30 % wrong in TRACK and tracks subcarrier 3
     "rolloff_16qam": dict(superframes=8, subcarriers=[
         dict(seed=29208532, mods=("16qam",), snr_db=14.0, rolloff=0.29,
-             freq_hz=-284010431.60899496, jones=real_rotation(0.8036495213817517),
+             freq_hz=-284010431.60899496, jones=osd_chan.rotation(0.8036495213817517),
              timing=0.21062139492425813, start_symbol=2281),
         dict(seed=189614832, mods=("16qam",), snr_db=14.0, rolloff=0.29,
-             freq_hz=283958335.8053669, jones=real_rotation(1.8636273428608416),
+             freq_hz=283958335.8053669, jones=osd_chan.rotation(1.8636273428608416),
              timing=0.1846491346005984, start_symbol=6392),
         dict(seed=48116939, mods=("16qam",), snr_db=14.0, rolloff=0.29,
-             freq_hz=-28935723.23365861, jones=real_rotation(0.5724548587030417),
+             freq_hz=-28935723.23365861, jones=osd_chan.rotation(0.5724548587030417),
              timing=0.013168931650757054, start_symbol=5052),
         dict(seed=402046136, mods=("16qam",), snr_db=14.0, rolloff=0.29,
-             freq_hz=-30363902.491391778, jones=real_rotation(0.17350059602312556),
+             freq_hz=-30363902.491391778, jones=osd_chan.rotation(0.17350059602312556),
              timing=0.6497696544369098, start_symbol=7777),
     ]),
     # subcarrier 0 faded by 20 dB, below the noise, for two superframes from
