@@ -13,8 +13,15 @@ OSD_ROOT                := $(abspath $(SYN_CONFIG_DIR)/..)
 PNR_PIECE               ?= osd_top
 PNR_WRAPPER             := $(wildcard $(OSD_ROOT)/syn/$(PNR_PIECE)_pnr.sv)
 
+# A piece given a netlist skips synthesis. Its blocks are pieces laid out
+# before it, placed here as macros from their abstract views.
+PNR_NETLIST             ?=
+PNR_BLOCKS              ?=
+PNR_BLOCK_ROOT          ?=
+PNR_BLOCK_VIEW           = $(PNR_BLOCK_ROOT)/$(1)/results/asap7/osd/base/$(1)$(2)
+
 export PLATFORM          = asap7
-export DESIGN_NAME       = $(if $(PNR_WRAPPER),$(PNR_PIECE)_pnr,$(PNR_PIECE))
+export DESIGN_NAME       = $(if $(PNR_NETLIST),$(PNR_PIECE),$(if $(PNR_WRAPPER),$(PNR_PIECE)_pnr,$(PNR_PIECE)))
 export DESIGN_NICKNAME  ?= osd
 
 export VERILOG_FILES     = $(addprefix $(OSD_ROOT)/,$(shell cat $(OSD_ROOT)/rtl/osd.f)) \
@@ -29,6 +36,10 @@ export SDC_FILE          = $(OSD_ROOT)/syn/constraint.sdc
 OSD_CFG                 ?= 160'h00000001_00000002_00000007_00000010_00000004
 export VERILOG_TOP_PARAMS = CFG $(OSD_CFG)
 
+ifneq ($(PNR_NETLIST),)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+endif
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
@@ -42,8 +53,10 @@ export ADDER_MAP_FILE    :=
 # -----------------------------------------------------------------------------
 export CORNER            = WC
 export CORNERS           = WC BC
-export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                           $(foreach b,$(PNR_BLOCKS),$(call PNR_BLOCK_VIEW,$(b),_WC.lib))
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                           $(foreach b,$(PNR_BLOCKS),$(call PNR_BLOCK_VIEW,$(b),_BC.lib))
 
 # -----------------------------------------------------------------------------
 # Macros
@@ -51,7 +64,8 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # RAMs over 4,096 bits are register-file macros of the platform behind
 # osd_ram_1r1w. The unused ones are left out of the layout by the flow.
 PNR_MACROS              ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LEFS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
+                           $(foreach b,$(PNR_BLOCKS),$(call PNR_BLOCK_VIEW,$(b),.lef))
 export ADDITIONAL_LIBS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*

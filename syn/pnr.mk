@@ -2,44 +2,144 @@
 # pnr.mk : layout of osd pieces with OpenROAD-flow-scripts
 # =============================================================================
 
-.PHONY: pnr pnr-piece pnr-report pnr-gl-reset gl-smoke gl-reset
+.PHONY: pnr pnr-pieces pnr-piece pnr-report pnr-netlists pnr-gl-reset gl-smoke gl-reset
 
 # -----------------------------------------------------------------------------
 # Pieces and limits
 # -----------------------------------------------------------------------------
-# Each piece is one module at the layout size of syn/config.mk. Pieces run
-# one after another, each under a limit on virtual memory (bytes).
+# A unit of up to about 40,000 cells at the layout size of syn/config.mk is
+# one piece, synthesized by the flow from RTL. A larger unit is laid out
+# from its netlist of make synth at the layout size: its large submodules
+# are pieces of their own (blocks), and the unit is then laid out with
+# their abstract views as macros. PNR_BLOCKS_<piece> names the blocks of a
+# piece and PNR_UNIT_<piece> the unit netlist it comes from.
 PNR_BUILD    ?= $(abspath $(BUILD))/pnr
-PNR_PIECES   ?= osd_regs osd_ctx osd_demap osd_tr_interp osd_mimo_slice
 PNR_CORES    ?= 3
 PNR_MEMORY   ?= 14000000000
+# Standard cells of the largest piece that one run lays out within
+# PNR_MEMORY: a piece of 45,000 cells peaked at 10 GB in detailed routing.
+# A larger piece fails at once, before the flow starts.
+PNR_MAX_CELLS ?= 50000
 PNR_CONFIG   := $(CURDIR)/syn/config.mk
+PNR_SYN_SIZE := NSC=1 P=2 NTAPS=7 SLOT_CYCLES=16 LEAD=4
+PNR_SYN_DIR  := $(abspath $(BUILD))/synth/nsc1_p2_t7
+
+PNR_RTL_PIECES := osd_regs osd_ctx osd_demap
+
+# osd_tr
+PNR_UNIT_osd_tr_interp     := osd_tr
+PNR_UNIT_osd_tr_ted        := osd_tr
+PNR_UNIT_osd_tr_nco        := osd_tr
+PNR_UNIT_osd_tr            := osd_tr
+PNR_BLOCKS_osd_tr          := osd_tr_interp osd_tr_ted osd_tr_nco
+
+# osd_mimo
+PNR_UNIT_osd_mimo_slice    := osd_mimo
+PNR_UNIT_osd_mimo_rot      := osd_mimo
+PNR_UNIT_osd_mimo_rot_upd  := osd_mimo
+PNR_UNIT_osd_mimo          := osd_mimo
+PNR_BLOCKS_osd_mimo        := osd_mimo_slice osd_mimo_rot osd_mimo_rot_upd
+
+# osd_cpr
+PNR_UNIT_osd_cpr_metric    := osd_cpr
+PNR_UNIT_osd_cpr_window    := osd_cpr
+PNR_BLOCKS_osd_cpr_window  := osd_cpr_metric
+PNR_UNIT_osd_cpr_phase     := osd_cpr
+PNR_UNIT_osd_cpr_track     := osd_cpr
+PNR_UNIT_osd_cpr_repair    := osd_cpr
+PNR_UNIT_osd_cpr_out       := osd_cpr
+PNR_UNIT_osd_cpr           := osd_cpr
+PNR_BLOCKS_osd_cpr         := osd_cpr_window osd_cpr_phase osd_cpr_track osd_cpr_repair \
+                              osd_cpr_out
+
+# osd_upd
+PNR_UNIT_osd_upd_lane      := osd_upd
+PNR_UNIT_osd_upd_err       := osd_upd
+PNR_UNIT_osd_upd_out       := osd_upd
+PNR_UNIT_osd_upd_grad      := osd_upd
+PNR_BLOCKS_osd_upd_grad    := osd_upd_lane osd_upd_err osd_upd_out
+PNR_UNIT_osd_upd_cap       := osd_upd
+PNR_UNIT_osd_upd_cmd       := osd_upd
+PNR_UNIT_osd_upd_post      := osd_upd
+PNR_UNIT_osd_upd_rot       := osd_upd
+PNR_UNIT_osd_upd           := osd_upd
+PNR_BLOCKS_osd_upd         := osd_upd_cap osd_upd_cmd osd_upd_grad osd_upd_post osd_upd_rot
+
+# osd_acq
+PNR_UNIT_osd_acq_cmul      := osd_acq
+PNR_UNIT_osd_acq_sdf       := osd_acq
+PNR_BLOCKS_osd_acq_sdf     := osd_acq_cmul
+PNR_UNIT_osd_acq_fft       := osd_acq
+PNR_BLOCKS_osd_acq_fft     := osd_acq_sdf osd_acq_cmul
+PNR_UNIT_osd_acq_foe       := osd_acq
+PNR_BLOCKS_osd_acq_foe     := osd_acq_fft
+PNR_UNIT_osd_acq_hdr       := osd_acq
+PNR_UNIT_osd_acq_sing      := osd_acq
+PNR_UNIT_osd_acq           := osd_acq
+PNR_BLOCKS_osd_acq         := osd_acq_foe osd_acq_hdr osd_acq_sing
+
+PNR_NETLIST_PIECES := $(patsubst PNR_UNIT_%,%,$(filter PNR_UNIT_%,$(.VARIABLES)))
+PNR_ALL_PIECES     := $(PNR_RTL_PIECES) $(sort $(PNR_NETLIST_PIECES))
+PNR_PIECES         ?= $(PNR_ALL_PIECES)
+PNR_NETLIST_UNITS   = $(sort $(foreach p,$(PNR_PIECES),$(PNR_UNIT_$(p))))
 
 # -----------------------------------------------------------------------------
 # Every piece, then the report
 # -----------------------------------------------------------------------------
+# A piece is made after its blocks, and a piece from a unit netlist leaves
+# its abstract view (LEF and a timing model per corner) for its parent.
+# The flow runs once for both, because a second call would take its copy
+# of the netlist as new and lay the piece out again. A run that finishes is kept even when
+# it misses a goal, so that its parent can still be laid out, and the
+# report at the end fails on every miss. make -jN runs N pieces at once,
+# each on PNR_CORES cores under PNR_MEMORY bytes of address space.
 pnr:
 	status=0; \
-	for piece in $(PNR_PIECES); do \
-	  $(MAKE) --no-print-directory pnr-piece PNR_PIECE=$$piece || status=1; \
-	done; \
+	$(MAKE) -k pnr-pieces || status=1; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
+
+pnr-pieces: $(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_PIECES)))
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_PIECES))
 
 # -----------------------------------------------------------------------------
-# One piece, PNR_PIECE=<module>
+# Unit netlists at the layout size
 # -----------------------------------------------------------------------------
+pnr-netlists:
+	$(if $(PNR_NETLIST_UNITS),$(MAKE) synth-units $(PNR_SYN_SIZE) SYN_UNITS="$(PNR_NETLIST_UNITS)")
+
+# The unit netlists are brought up to date once, by make synth-units at the
+# layout size, which has its own rule for them
+ifneq ($(SYN_DIR),$(PNR_SYN_DIR))
+$(PNR_SYN_DIR)/%/netlist.v: | pnr-netlists ;
+endif
+
+# -----------------------------------------------------------------------------
+# One piece
+# -----------------------------------------------------------------------------
+# pnr-piece PNR_PIECE=<module> lays out one piece whose blocks are done.
+pnr_flow = cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp prlimit --as=$(PNR_MEMORY) \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_PIECE=$(1) \
+  NUM_CORES=$(PNR_CORES) $(if $(PNR_UNIT_$(1)),PNR_NETLIST=$(PNR_BUILD)/$(1)/piece.v \
+  PNR_BLOCKS="$(PNR_BLOCKS_$(1))" PNR_BLOCK_ROOT=$(PNR_BUILD))
+
 pnr-piece:
 	test -n "$(PNR_PIECE)"
-	mkdir -p $(PNR_BUILD)/$(PNR_PIECE)
-	cd $(PNR_BUILD)/$(PNR_PIECE) && TMPDIR=/tmp prlimit --as=$(PNR_MEMORY) \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-	  PNR_PIECE=$(PNR_PIECE) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 \
-	  || { tail -20 flow.log; exit 1; }
-	$(PYTHON) scripts/pnr_report.py $(PNR_BUILD)/$(PNR_PIECE)
+	rm -f $(PNR_BUILD)/$(PNR_PIECE)/done
+	$(MAKE) $(PNR_BUILD)/$(PNR_PIECE)/done PNR_PIECES=$(PNR_PIECE)
+
+.SECONDEXPANSION:
+$(PNR_BUILD)/%/done: $$(addprefix $(PNR_BUILD)/,$$(addsuffix /done,$$(PNR_BLOCKS_$$*))) \
+                     $$(if $$(PNR_UNIT_$$*),$(PNR_SYN_DIR)/$$(PNR_UNIT_$$*)/netlist.v)
+	mkdir -p $(@D)
+	$(if $(PNR_UNIT_$*),$(PYTHON) syn/pnr_netlist.py --max-cells $(PNR_MAX_CELLS) $(PNR_SYN_DIR)/$(PNR_UNIT_$*)/netlist.v \
+	  $* $(@D)/piece.v $(PNR_BLOCKS_$*))
+	$(call pnr_flow,$*) all $(if $(PNR_UNIT_$*),generate_abstract) > $(@D)/flow.log 2>&1 \
+	  || { tail -20 $(@D)/flow.log; exit 1; }
+	-$(PYTHON) scripts/pnr_report.py $(@D)
+	touch $@
 
 # -----------------------------------------------------------------------------
 # Gate level: controls known after reset, started from X

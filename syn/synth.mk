@@ -30,10 +30,13 @@ SYN_UNITS      ?= osd_tr osd_mimo osd_cpr osd_demap osd_upd osd_acq osd_ctx osd_
 
 # Modules mapped with the one-pass ABC script, where the speed script does
 # not finish
-SYN_FAST       ?= osd_tr_interp
+SYN_FAST       ?= osd_tr_interp osd_cpr*
 
-# Address space of one Yosys or OpenSTA job, in bytes
-SYN_MEM        ?= 6000000000
+# Address space of one Yosys or OpenSTA job, in bytes, and the jobs that
+# make synth and make synth-units run at once. OpenSTA on the largest units
+# at the default size needs more than 6 GB.
+SYN_MEM        ?= 14000000000
+SYN_JOBS       ?= 3
 
 # osd_cfg_t is five packed 32-bit fields: nsc, p, ntaps, slot_cycles, lead
 syn_hex         = $(shell printf '%08x' $(1))
@@ -55,10 +58,10 @@ syn_run         = /usr/bin/time -v -o $(1) prlimit --as=$(SYN_MEM)
 # module of the design alone. The elaboration is brought up to date first,
 # so each unit is then rebuilt only when its own design file has changed.
 synth: syn-design
-	$(MAKE) $(SYN_DIR)/osd_top/summary.txt
+	$(MAKE) -j$(SYN_JOBS) $(SYN_DIR)/osd_top/summary.txt
 
 synth-units: syn-design
-	$(MAKE) $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
+	$(MAKE) -j$(SYN_JOBS) $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(u)/summary.txt)
 
 synth-unit: syn-design
 	$(MAKE) $(SYN_DIR)/$(UNIT)/summary.txt
