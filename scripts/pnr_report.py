@@ -10,9 +10,12 @@ A piece folder is the working folder of one flow run for ASAP7.  The
 figures come from the flow's own logs and from the corner report that
 syn/pnr_corners.tcl writes at the end of the flow.  A piece passes when
 every signal net is routed, the router leaves no DRC violation and the
-worst setup and hold slack of both corners is zero or more.  The exit
-status is 0 when every piece passes, 1 on a miss and 2 when a report or
-one of its sections is missing.
+worst setup and hold slack of both corners is zero or more, and both
+supply nets reach every instance.  A piece counts only when its run has
+finished (its done file), and a piece that failed before the flow names
+the reason in its status file.  The exit status is 0 when every piece
+passes, 1 on a miss and 2 when a run, a report or one of its sections is
+missing.
 """
 
 import pathlib
@@ -44,6 +47,10 @@ def field(text, name, path):
 # One piece
 # -----------------------------------------------------------------------------
 def piece(folder):
+    status = folder / "status"
+    if not (folder / "done").is_file():
+        reason = status.read_text().strip() if status.is_file() else "not laid out"
+        raise MissingReport(reason.splitlines()[-1] if reason else "not laid out")
     reports = folder / "reports" / FLOW
     logs = folder / "logs" / FLOW
     row = {"piece": folder.name}
@@ -52,7 +59,7 @@ def piece(folder):
     path = reports / "6_osd_corners.rpt"
     text = read(path)
     for name in ("signal_nets", "routed_nets", "cells", "cell_area_um2", "macros",
-                 "macro_area_um2"):
+                 "macro_area_um2", "supply_VDD", "supply_VSS"):
         row[name] = field(text, name, path)
     for corner in CORNERS:
         row[f"setup_{corner}"] = field(text, f"setup_ws_{corner}", path)
@@ -84,6 +91,9 @@ def misses(row):
     found = []
     if row["routed_nets"] != row["signal_nets"]:
         found.append(f"{row['signal_nets'] - row['routed_nets']:.0f} nets not routed")
+    for net in ("VDD", "VSS"):
+        if row[f"supply_{net}"] != 1:
+            found.append(f"supply net {net} not connected")
     if row["drc"] != 0:
         found.append(f"{row['drc']} DRC violations")
     for corner in CORNERS:

@@ -19,6 +19,7 @@ PNR_NETLIST             ?=
 PNR_BLOCKS              ?=
 PNR_BLOCK_ROOT          ?=
 PNR_BLOCK_VIEW           = $(PNR_BLOCK_ROOT)/$(1)/results/asap7/osd/base/$(1)$(2)
+PNR_BLOCK_GDS            = $(PNR_BLOCK_ROOT)/$(1)/results/asap7/osd/base/6_final.gds
 
 export PLATFORM          = asap7
 export DESIGN_NAME       = $(if $(PNR_NETLIST),$(PNR_PIECE),$(if $(PNR_WRAPPER),$(PNR_PIECE)_pnr,$(PNR_PIECE)))
@@ -67,6 +68,7 @@ PNR_MACROS              ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x6
 export ADDITIONAL_LEFS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
                            $(foreach b,$(PNR_BLOCKS),$(call PNR_BLOCK_VIEW,$(b),.lef))
 export ADDITIONAL_LIBS   = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_GDS    = $(foreach b,$(PNR_BLOCKS),$(call PNR_BLOCK_GDS,$(b)))
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
@@ -75,6 +77,25 @@ export GDS_ALLOW_EMPTY   = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Supply grid and routing layers of blocks
+# -----------------------------------------------------------------------------
+# A block keeps its supply pins on its top layer, PNR_TOP_LAYER (M5 for a
+# leaf, M6 for a block that holds leaves), and routes no higher, so that
+# the grid of its parent can cross it one layer up. A piece that holds
+# blocks takes its grid from syn/pnr_pdn.tcl.
+PNR_TOP_LAYER           ?= 7
+PNR_IS_BLOCK            ?=
+export PNR_TOP_LAYER
+ifneq ($(PNR_BLOCKS),)
+export PDN_TCL           = $(OSD_ROOT)/syn/pnr_pdn.tcl
+else ifneq ($(PNR_IS_BLOCK),)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
+ifneq ($(PNR_IS_BLOCK),)
+export MAX_ROUTING_LAYER = M$(PNR_TOP_LAYER)
+endif
 
 # -----------------------------------------------------------------------------
 # Hold repair

@@ -15,11 +15,13 @@
 # piece and PNR_UNIT_<piece> the unit netlist it comes from.
 PNR_BUILD    ?= $(abspath $(BUILD))/pnr
 PNR_CORES    ?= 3
-PNR_MEMORY   ?= 14000000000
+PNR_MEMORY   ?= 16000000000
 # Standard cells of the largest piece that one run lays out within
 # PNR_MEMORY: a piece of 45,000 cells peaked at 10 GB in detailed routing.
 # A larger piece fails at once, before the flow starts.
-PNR_MAX_CELLS ?= 50000
+PNR_MAX_CELLS ?= 52000
+PNR_FLOW_FILES := $(PNR_CONFIG) syn/constraint.sdc syn/pnr_hold.tcl syn/pnr_corners.tcl \
+                  syn/pnr_pdn.tcl syn/pnr_netlist.py
 PNR_CONFIG   := $(CURDIR)/syn/config.mk
 PNR_SYN_SIZE := NSC=1 P=2 NTAPS=7 SLOT_CYCLES=16 LEAD=4
 PNR_SYN_DIR  := $(abspath $(BUILD))/synth/nsc1_p2_t7
@@ -69,14 +71,10 @@ PNR_BLOCKS_osd_upd         := osd_upd_cap osd_upd_cmd osd_upd_grad osd_upd_post 
 PNR_UNIT_osd_acq_cmul      := osd_acq
 PNR_UNIT_osd_acq_sdf       := osd_acq
 PNR_BLOCKS_osd_acq_sdf     := osd_acq_cmul
-PNR_UNIT_osd_acq_fft       := osd_acq
-PNR_BLOCKS_osd_acq_fft     := osd_acq_sdf osd_acq_cmul
-PNR_UNIT_osd_acq_foe       := osd_acq
-PNR_BLOCKS_osd_acq_foe     := osd_acq_fft
 PNR_UNIT_osd_acq_hdr       := osd_acq
 PNR_UNIT_osd_acq_sing      := osd_acq
 PNR_UNIT_osd_acq           := osd_acq
-PNR_BLOCKS_osd_acq         := osd_acq_foe osd_acq_hdr osd_acq_sing
+PNR_BLOCKS_osd_acq         := osd_acq_sdf osd_acq_cmul osd_acq_hdr osd_acq_sing
 
 PNR_NETLIST_PIECES := $(patsubst PNR_UNIT_%,%,$(filter PNR_UNIT_%,$(.VARIABLES)))
 PNR_ALL_PIECES     := $(PNR_RTL_PIECES) $(sort $(PNR_NETLIST_PIECES))
@@ -95,6 +93,7 @@ PNR_NETLIST_UNITS   = $(sort $(foreach p,$(PNR_PIECES),$(PNR_UNIT_$(p))))
 # each on PNR_CORES cores under PNR_MEMORY bytes of address space.
 pnr:
 	status=0; \
+	$(MAKE) -k pnr-netlists || status=1; \
 	$(MAKE) -k pnr-pieces || status=1; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
@@ -108,38 +107,56 @@ pnr-report:
 # Unit netlists at the layout size
 # -----------------------------------------------------------------------------
 pnr-netlists:
-	$(if $(PNR_NETLIST_UNITS),$(MAKE) synth-units $(PNR_SYN_SIZE) SYN_UNITS="$(PNR_NETLIST_UNITS)")
+	$(MAKE) syn-design $(PNR_SYN_SIZE)
+	$(if $(PNR_NETLIST_UNITS),$(MAKE) -k -j$(SYN_JOBS) $(PNR_SYN_SIZE) \
+	  $(foreach u,$(PNR_NETLIST_UNITS),$(PNR_SYN_DIR)/$(u)/netlist.v))
 
-# The unit netlists are brought up to date once, by make synth-units at the
-# layout size, which has its own rule for them
+# Only pnr-netlists writes them, at the layout size
 ifneq ($(SYN_DIR),$(PNR_SYN_DIR))
-$(PNR_SYN_DIR)/%/netlist.v: | pnr-netlists ;
+$(PNR_SYN_DIR)/%/netlist.v:
+	@echo "$@: missing, make pnr-netlists writes it"; exit 1
 endif
 
 # -----------------------------------------------------------------------------
 # One piece
 # -----------------------------------------------------------------------------
 # pnr-piece PNR_PIECE=<module> lays out one piece whose blocks are done.
+# A block's top layer is M5 for a leaf and M6 for a block of leaves, and a
+# piece holding blocks reaches one layer above theirs. Deeper trees would
+# need supply layers above the routing layers.
+pnr_is_block  = $(filter $(1),$(foreach p,$(PNR_ALL_PIECES),$(PNR_BLOCKS_$(p))))
+pnr_deep      = $(strip $(foreach b,$(PNR_BLOCKS_$(1)),$(PNR_BLOCKS_$(b))))
+pnr_top_layer = $(if $(PNR_BLOCKS_$(1)),$(if $(call pnr_deep,$(1)),7,6),5)
+$(foreach p,$(PNR_ALL_PIECES),$(foreach b,$(PNR_BLOCKS_$(p)),$(if $(call pnr_deep,$(b)), \
+  $(error $(p): block $(b) is two levels deep))))
+
 pnr_flow = cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp prlimit --as=$(PNR_MEMORY) \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_PIECE=$(1) \
   NUM_CORES=$(PNR_CORES) $(if $(PNR_UNIT_$(1)),PNR_NETLIST=$(PNR_BUILD)/$(1)/piece.v \
-  PNR_BLOCKS="$(PNR_BLOCKS_$(1))" PNR_BLOCK_ROOT=$(PNR_BUILD))
+  PNR_BLOCKS="$(PNR_BLOCKS_$(1))" PNR_BLOCK_ROOT=$(PNR_BUILD)) \
+  $(if $(call pnr_is_block,$(1)),PNR_IS_BLOCK=1 PNR_TOP_LAYER=$(call pnr_top_layer,$(1)), \
+  $(if $(PNR_BLOCKS_$(1)),PNR_TOP_LAYER=$(call pnr_top_layer,$(1))))
 
 pnr-piece:
 	test -n "$(PNR_PIECE)"
 	rm -f $(PNR_BUILD)/$(PNR_PIECE)/done
+	$(MAKE) pnr-netlists PNR_PIECES=$(PNR_PIECE)
 	$(MAKE) $(PNR_BUILD)/$(PNR_PIECE)/done PNR_PIECES=$(PNR_PIECE)
 
 .SECONDEXPANSION:
-$(PNR_BUILD)/%/done: $$(addprefix $(PNR_BUILD)/,$$(addsuffix /done,$$(PNR_BLOCKS_$$*))) \
-                     $$(if $$(PNR_UNIT_$$*),$(PNR_SYN_DIR)/$$(PNR_UNIT_$$*)/netlist.v)
-	mkdir -p $(@D)
-	$(if $(PNR_UNIT_$*),$(PYTHON) syn/pnr_netlist.py --max-cells $(PNR_MAX_CELLS) $(PNR_SYN_DIR)/$(PNR_UNIT_$*)/netlist.v \
-	  $* $(@D)/piece.v $(PNR_BLOCKS_$*))
-	$(call pnr_flow,$*) all $(if $(PNR_UNIT_$*),generate_abstract) > $(@D)/flow.log 2>&1 \
-	  || { tail -20 $(@D)/flow.log; exit 1; }
-	-$(PYTHON) scripts/pnr_report.py $(@D)
+$(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_ALL_PIECES))): $(PNR_BUILD)/%/done: \
+    $$(addprefix $(PNR_BUILD)/,$$(addsuffix /done,$$(PNR_BLOCKS_$$*))) \
+    $$(if $$(PNR_UNIT_$$*),$(PNR_SYN_DIR)/$$(PNR_UNIT_$$*)/netlist.v,$(SYN_SOURCES) \
+    $$(wildcard syn/$$*_pnr.sv)) $(PNR_FLOW_FILES)
+	rm -rf $(@D) && mkdir -p $(@D)
+	$(if $(PNR_UNIT_$*),$(PYTHON) syn/pnr_netlist.py --max-cells $(PNR_MAX_CELLS) \
+	  $(PNR_SYN_DIR)/$(PNR_UNIT_$*)/netlist.v $* $(@D)/piece.v $(PNR_BLOCKS_$*) > $(@D)/status 2>&1 \
+	  || { cat $(@D)/status; exit 1; })
+	$(call pnr_flow,$*) all $(if $(call pnr_is_block,$*),generate_abstract) > $(@D)/flow.log 2>&1 \
+	  || { echo "flow failed, last step $$(ls -t $(@D)/logs/asap7/osd/base | head -1)" \
+	       >> $(@D)/status; tail -20 $(@D)/flow.log; exit 1; }
 	touch $@
+	-$(PYTHON) scripts/pnr_report.py $(@D)
 
 # -----------------------------------------------------------------------------
 # Gate level: controls known after reset, started from X

@@ -50,6 +50,16 @@ puts $fh "macros             $macros"
 puts $fh "macro_area_um2     [format %.1f $macro_area]"
 
 # -----------------------------------------------------------------------------
+# Supply nets, 1 when every shape and pin of the net is connected
+# -----------------------------------------------------------------------------
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} connected]} {
+    set connected 0
+  }
+  puts $fh "supply_$net         [expr {$connected ? 1 : 0}]"
+}
+
+# -----------------------------------------------------------------------------
 # Worst setup and hold slack per corner, in ps
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

@@ -18,7 +18,7 @@ import re
 import sys
 
 MODULE = re.compile(r"^module\s+(\S+?)\s*\(.*?^endmodule\s*$", re.S | re.M)
-INSTANCE = re.compile(r"^[ \t]+(\S+)[ \t]+(?:\\\S+|\S+)[ \t]*\(", re.M)
+INSTANCE = re.compile(r"^[ \t]+([A-Za-z_\\][^ \t(]*)[ \t]+(?:\\\S+|[A-Za-z_][^ \t(]*)[ \t]*\(", re.M)
 
 
 def main(netlist, top, out, blocks, max_cells):
