@@ -79,22 +79,15 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
 # -----------------------------------------------------------------------------
-# Supply grid and routing layers of blocks
+# Supply grid of blocks and of pieces holding blocks
 # -----------------------------------------------------------------------------
-# A block keeps its supply pins on its top layer, PNR_TOP_LAYER (M5 for a
-# leaf, M6 for a block that holds leaves), and routes no higher, so that
-# the grid of its parent can cross it one layer up. A piece that holds
-# blocks takes its grid from syn/pnr_pdn.tcl.
-PNR_TOP_LAYER           ?= 7
-PNR_IS_BLOCK            ?=
+# The grid of syn/pnr_pdn.tcl reaches PNR_TOP_LAYER, which pnr.mk sets to M7
+# for a leaf block, M8 for a block of leaves or a piece holding leaves, and
+# M9 for a piece holding such blocks. Other pieces keep the platform grid.
+PNR_TOP_LAYER           ?=
 export PNR_TOP_LAYER
-ifneq ($(PNR_BLOCKS),)
+ifneq ($(PNR_TOP_LAYER),)
 export PDN_TCL           = $(OSD_ROOT)/syn/pnr_pdn.tcl
-else ifneq ($(PNR_IS_BLOCK),)
-export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-endif
-ifneq ($(PNR_IS_BLOCK),)
-export MAX_ROUTING_LAYER = M$(PNR_TOP_LAYER)
 endif
 
 # -----------------------------------------------------------------------------

@@ -121,12 +121,12 @@ endif
 # One piece
 # -----------------------------------------------------------------------------
 # pnr-piece PNR_PIECE=<module> lays out one piece whose blocks are done.
-# A block's top layer is M5 for a leaf and M6 for a block of leaves, and a
-# piece holding blocks reaches one layer above theirs. Deeper trees would
-# need supply layers above the routing layers.
+# A leaf block keeps its supply pins on M7, one layer above its routing, and
+# a piece holding blocks reaches one layer above the pins of its blocks.
+# Trees deeper than two levels would need a layer above M9.
 pnr_is_block  = $(filter $(1),$(foreach p,$(PNR_ALL_PIECES),$(PNR_BLOCKS_$(p))))
 pnr_deep      = $(strip $(foreach b,$(PNR_BLOCKS_$(1)),$(PNR_BLOCKS_$(b))))
-pnr_top_layer = $(if $(PNR_BLOCKS_$(1)),$(if $(call pnr_deep,$(1)),7,6),5)
+pnr_top_layer = $(if $(PNR_BLOCKS_$(1)),$(if $(call pnr_deep,$(1)),9,8),7)
 $(foreach p,$(PNR_ALL_PIECES),$(foreach b,$(PNR_BLOCKS_$(p)),$(if $(call pnr_deep,$(b)), \
   $(error $(p): block $(b) is two levels deep))))
 
@@ -134,8 +134,7 @@ pnr_flow = cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp prlimit --as=$(PNR_MEMORY) \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_PIECE=$(1) \
   NUM_CORES=$(PNR_CORES) $(if $(PNR_UNIT_$(1)),PNR_NETLIST=$(PNR_BUILD)/$(1)/piece.v \
   PNR_BLOCKS="$(PNR_BLOCKS_$(1))" PNR_BLOCK_ROOT=$(PNR_BUILD)) \
-  $(if $(call pnr_is_block,$(1)),PNR_IS_BLOCK=1 PNR_TOP_LAYER=$(call pnr_top_layer,$(1)), \
-  $(if $(PNR_BLOCKS_$(1)),PNR_TOP_LAYER=$(call pnr_top_layer,$(1))))
+  $(if $(or $(call pnr_is_block,$(1)),$(PNR_BLOCKS_$(1))),PNR_TOP_LAYER=$(call pnr_top_layer,$(1)))
 
 pnr-piece:
 	test -n "$(PNR_PIECE)"

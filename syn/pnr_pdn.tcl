@@ -1,11 +1,12 @@
 # =============================================================================
-# pnr_pdn.tcl : supply grid of a piece that holds blocks
+# pnr_pdn.tcl : supply grid of a block or of a piece holding blocks
 # =============================================================================
 
-# The grid reaches one layer above the highest supply pin of any macro and
-# drops a via onto each macro's pins from there. A leaf block has its pins
-# on M5 and a block holding leaves on M6, so the top layer of a piece is
-# M6 or M7 (PNR_TOP_LAYER) and becomes its own pin layer.
+# Signals route up to M7 in every piece, so a block's abstract blocks M1 to
+# M7 across its whole area. Its supply pins are therefore stripes on the
+# layer above its own routing, and the parent joins them from one layer
+# higher: a leaf block has its pins on M7, a block holding leaves on M8,
+# and the top grid of a piece reaches PNR_TOP_LAYER.
 
 # -----------------------------------------------------------------------------
 # Nets
@@ -41,7 +42,7 @@ foreach inst [find_macros] {
   set master [$inst getMaster]
   set level [supply_level $master]
   if {$level < 4 || $level >= $top} {
-    utl::error ORD 9001 "macro [$master getName] has supply pins on level $level, grid top M$top"
+    utl::error ORD 9001 "macro [$master getName] has supply pins on M$level, grid top M$top"
   }
   dict set masters [$master getName] $level
 }
@@ -49,10 +50,14 @@ foreach inst [find_macros] {
 # -----------------------------------------------------------------------------
 # Standard cell rails and stripes
 # -----------------------------------------------------------------------------
+# M5 and M6 follow the platform grid. The upper stripes stay narrow enough
+# for single cuts.
 set stripes {
-  M5 {-width 0.12  -spacing 0.072 -pitch 2.16 -offset 1.50}
-  M6 {-width 0.288 -spacing 0.096 -pitch 4.32 -offset 1.504}
-  M7 {-width 0.288 -spacing 0.096 -pitch 8.64 -offset 2.048}
+  M5 {-width 0.12  -spacing 0.072 -pitch 5.4  -offset 0.300}
+  M6 {-width 0.288 -spacing 0.096 -pitch 5.4  -offset 0.513}
+  M7 {-width 0.288 -spacing 0.096 -pitch 10.8 -offset 1.024}
+  M8 {-width 0.48  -spacing 0.08  -pitch 10.8 -offset 1.236}
+  M9 {-width 0.48  -spacing 0.08  -pitch 10.8 -offset 1.236}
 }
 
 define_pdn_grid -name {top} -voltage_domains {CORE} -pins "M$top"
@@ -71,8 +76,8 @@ for {set level 5} {$level < $top} {incr level} {
 # -----------------------------------------------------------------------------
 # Macro grids, one per pin layer
 # -----------------------------------------------------------------------------
-# Register files have their pins on M4 and blocks on M5 or M6. Each group
-# is joined from the stripe layer just above its pins.
+# Register files have their pins on M4, blocks on M7 or M8. Each group is
+# joined from the stripe layer just above its pins.
 foreach level [lsort -unique [dict values $masters]] {
   set cells [dict keys [dict filter $masters value $level]]
   define_pdn_grid -macro -cells $cells -halo {2 2 2 2} -voltage_domains {CORE} \
