@@ -75,7 +75,10 @@ export GDS_ALLOW_EMPTY   = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 40
+# The interpolator and the timing detector are dense in multipliers, and
+# global routing of osd_tr_interp overflowed at 40 %.
+PNR_SPARSE              := osd_tr_interp osd_tr_ted
+export CORE_UTILIZATION ?= $(if $(filter $(PNR_PIECE),$(PNR_SPARSE)),30,40)
 export PLACE_DENSITY    ?= 0.60
 
 # -----------------------------------------------------------------------------
